@@ -1,0 +1,369 @@
+Interface specification
+=======================
+
+kalsilite-llc is an inclusive last-level cache built from independent slices. Each slice owns the lines that the external slice hash sends to it, and presents its own set of request, response, snoop and memory channels. One APB4 port serves the registers of the whole cache. This document specifies what you see at the ports of the two build tops, ``kls_llc_small`` and ``kls_llc_full``, completely enough to build a reference model and tests without reading the RTL.
+
+Builds
+------
+
+Both builds have one clock, ``clk_i`` (320 MHz), and one active-low asynchronous reset, ``rst_ni``.
+
+======================================  ============  ============
+Parameter                               Full build    Small build
+======================================  ============  ============
+Slices                                  8             2
+Ways per set                            16            8
+Sets per slice                          1024          1024
+Slice capacity                          2 MiB         1 MiB
+Cores, four-core clusters               32, 8         8, 2
+Partitions                              16            4
+Sharer pool entries per slice           1024          256
+Trackers per slice                      48            48
+Writeback entries per slice             16            16
+Ingress entries per slice               64            64
+======================================  ============  ============
+
+A line is 128 bytes. The physical address is 48 bits. Within a slice, the set index is address bits [16:7] and the tag is bits [47:17]. The slice hash outside the cache must spread the lines of each slice evenly over the set index bits. Core ``c`` belongs to cluster ``c / 4``.
+
+Ports
+-----
+
+Every channel except the interrupt and the APB port exists once per slice. On the build tops, a per-slice signal is a packed array indexed by slice (``core_req_i[s]``), and a payload is a packed struct whose fields are packed in the order listed in the tables below, the first field at the most significant end.
+
+=======================  =====  ==========================================================
+Port                     Dir    Description
+=======================  =====  ==========================================================
+clk_i                    in     clock
+rst_ni                   in     asynchronous reset, active low
+core_req_valid_i         in     core request valid, per slice
+core_req_i               in     core request payload
+core_req_ready_o         out    ready, one bit per partition, per slice
+core_wdata_valid_i       in     core write data valid
+core_wdata_i             in     core write data payload (a whole line)
+core_wdata_ready_o       out    core write data ready
+core_rsp_valid_o         out    dataless response valid
+core_rsp_o               out    dataless response payload
+core_rsp_ready_i         in     dataless response ready
+core_data_valid_o        out    data response valid
+core_data_o              out    data response payload (a whole line)
+core_data_ready_i        in     data response ready
+snp_valid_o              out    snoop valid
+snp_o                    out    snoop payload
+snp_ready_i              in     snoop ready
+snp_ack_valid_i          in     snoop ack or CompAck valid (no ready, always accepted)
+snp_ack_i                in     snoop ack payload
+io_req_valid_i           in     I/O request valid
+io_req_i                 in     I/O request payload
+io_req_ready_o           out    ready, one bit per source partition
+io_wdata_valid_i         in     I/O write data valid
+io_wdata_i               in     I/O write data payload (one 256-bit beat)
+io_wdata_ready_o         out    I/O write data ready
+io_rsp_valid_o           out    I/O response valid
+io_rsp_o                 out    I/O response payload
+io_rsp_ready_i           in     I/O response ready
+axi_aw_valid_o ...       \-     AXI4 master, one per slice: AW, W, B, AR and R channels as
+                                valid, payload struct and ready
+event_valid_o            out    event valid
+event_o                  out    event payload
+apb_*                    \-     APB4 slave (psel, penable, pwrite, paddr[15:0], pwdata[31:0],
+                                pstrb[3:0], pprot[2:0], pready, prdata[31:0], pslverr)
+irq_o                    out    interrupt, level, active high
+=======================  =====  ==========================================================
+
+Every valid-ready channel follows the AXI rules: a transfer happens in a cycle where valid and ready are both high, a sender never withdraws valid or changes the payload before the transfer, and a sender never waits for ready before raising valid.
+
+Core request channel
+~~~~~~~~~~~~~~~~~~~~
+
+===========  ==================  ============================================
+Field        Width (full/small)  Meaning
+===========  ==================  ============================================
+txn_id       8                   transaction id, returned in the responses
+part         4 / 2               partition of the requesting core
+core         5 / 3               requesting core
+addr         48                  byte address; bits [6:0] are ignored
+opcode       3                   see below
+===========  ==================  ============================================
+
+================  =====  =============================================================
+Opcode            Code   Use
+================  =====  =============================================================
+ReadShared        0      read for a shared copy
+ReadUnique        1      read for an exclusive copy, to write
+CleanUnique       2      upgrade of a shared copy that the core holds
+WriteBack         3      eviction of a modified line; data is pulled
+Evict             4      notice that a clean line was dropped
+================  =====  =============================================================
+
+Another code is an error: the request is accepted and dropped, and ``ErrBadOpcode`` is logged.
+
+``core_req_ready_o[s]`` has one bit per partition. A request transfers when ``core_req_valid_i[s]`` is high and the ready bit of the request's ``part`` field is high, so a request of one partition never waits behind another partition's flow control. The ready bits are registered. They are low during reset, during the initialization sweep and until software sets the enable bit, and afterwards they fall only when the partition has used its ingress entries (see the ingress limits below).
+
+Core write data channel
+~~~~~~~~~~~~~~~~~~~~~~~
+
+===========  ======  =================================================================
+Field        Width   Meaning
+===========  ======  =================================================================
+poison       4       one poison bit per 256-bit beat
+data         1024    the whole line; beat ``b`` is bits [256b+255:256b]
+tracker      6       the tracker id from the pull that this data answers
+===========  ======  =================================================================
+
+``core_wdata_ready_o`` is high whenever the slice is out of reset and initialized, because the buffer for pulled data is reserved before the pull is sent. Write data for a tracker that did not send a pull, or that already received its data, is dropped and logged as ``ErrBadWriteData``.
+
+Core response channel (dataless)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===========  ==================  ==================================================
+Field        Width (full/small)  Meaning
+===========  ==================  ==================================================
+tracker      6                   tracker id; a CompAck or write data must carry it
+txn_id       8                   transaction id of the request
+core         5 / 3               destination core
+rsp          2                   0 RspComp, 1 RspPull, 2 RspWbComp
+===========  ==================  ==================================================
+
+RspComp grants an upgrade without data, and the core must answer it with a CompAck. RspPull asks for the write data of a WriteBack. RspWbComp completes a WriteBack or an Evict, and needs no CompAck.
+
+Core data channel
+~~~~~~~~~~~~~~~~~
+
+===========  ==================  ==================================================
+Field        Width (full/small)  Meaning
+===========  ==================  ==================================================
+poison       4                   one poison bit per beat
+data         1024                the whole line
+tracker      6                   tracker id; the CompAck must carry it
+txn_id       8                   transaction id of the request
+core         5 / 3               destination core
+no_alloc     1                   the core must not keep the line
+resp         2                   0 DataShared, 1 DataExclusive, 2 DataUnique
+===========  ==================  ==================================================
+
+A data response carries a whole line in one transfer, because the slice reads a line in one cycle and returns a read hit every cycle. The core answers every data response with a CompAck.
+
+Snoop channel
+~~~~~~~~~~~~~
+
+===========  ==================  ==================================================
+Field        Width (full/small)  Meaning
+===========  ==================  ==================================================
+snoop_id     6                   id that every ack of this snoop must carry
+targets      32 / 8              one bit per core that must act and ack
+addr         48                  byte address of the line, bits [6:0] zero
+opcode       2                   0 SnpInvalidate, 1 SnpShared, 2 StashHint
+===========  ==================  ==================================================
+
+One snoop message reaches every core in ``targets``. Each targeted core acks exactly once, whether or not it holds the line.
+
+==============  ================================================================================
+Snoop           Required action of a targeted core
+==============  ================================================================================
+SnpInvalidate   drop the line; ack with data (AckData) if the copy was modified, else AckNoData
+SnpShared       keep at most a clean shared copy; ack with data if the copy was modified, else
+                AckNoData
+StashHint       a prefetch hint for a stash target (not yet sent, see Features not yet served)
+==============  ================================================================================
+
+A core with a WriteBack of the line outstanding (pull not yet answered) still holds the modified data. It answers the snoop with AckData and drops the line, and later answers the pull with the same data, which the slice then drops.
+
+Snoop ack channel
+~~~~~~~~~~~~~~~~~
+
+===========  ==================  ==================================================
+Field        Width (full/small)  Meaning
+===========  ==================  ==================================================
+poison       4                   one poison bit per beat
+data         1024                the line, for AckData and CompAckData
+id           6                   the snoop id, or the tracker id for a CompAck
+core         5 / 3               the acking core
+ack          2                   0 AckNoData, 1 AckData, 2 CompAck, 3 CompAckData
+===========  ==================  ==================================================
+
+The channel has no ready. The slice reserves the state for every ack before it sends the snoop or the response that causes it, so the channel always sinks and snoops can never deadlock against requests. An ack that matches no outstanding snoop or response, a duplicate ack, or an ack from a core that was not targeted is dropped and logged as ``ErrBadAck``. Only one transfer per cycle arrives on this channel per slice.
+
+I/O channels
+~~~~~~~~~~~~
+
+The I/O request payload has the fields ``txn_id`` (8), ``target_core`` (5/3), ``target_core_valid`` (1), ``target_part`` (4/2), ``source_part`` (4/2), ``addr`` (48) and ``opcode`` (2: 0 IoWrite, 1 IoRead). The ready has one bit per source partition. The I/O write data payload has ``last``, ``poison``, ``data`` (256), ``beat`` (2) and ``tracker`` (6). The I/O response payload has ``last``, ``poison``, ``data`` (256), ``beat`` (2), ``tracker`` (6), ``txn_id`` (8) and ``rsp`` (2: 0 IoRspPull, 1 IoRspComp, 2 IoRspData). The I/O path is not yet served, so ``io_req_ready_o`` stays low and the I/O outputs stay idle.
+
+Memory port
+~~~~~~~~~~~
+
+Each slice is an AXI4 master with 48-bit addresses and a 256-bit data bus.
+
+* Reads are four-beat INCR bursts of a whole line (ARLEN 3, ARSIZE 5, line-aligned address). ARID is the tracker that needs the line. RREADY is always high.
+* Writes are four-beat INCR bursts of a whole line. AWID is the index (0 to 47) of a pending-write table entry. WSTRB is all ones. WUSER (one bit) carries the poison bit of the beat. BREADY is always high.
+* At most one write of a line is in flight, and a read of a line is not issued while a write of that line waits for its B response. Beyond that, the order of reads and writes to different lines is free.
+* An R beat with an error response (RRESP not OKAY) poisons that beat of the line. A B response with an error is logged as ``ErrAxiWrite``.
+
+The payload structs are ``axi_aw_t``/``axi_ar_t`` (``id`` 6, ``addr`` 48, ``len`` 8, ``size`` 3, ``burst`` 2), ``axi_w_t`` (``data`` 256, ``strb`` 32, ``last``, ``user``), ``axi_b_t`` (``id`` 6, ``resp`` 2) and ``axi_r_t`` (``id`` 6, ``data`` 256, ``resp`` 2, ``last``).
+
+Event port
+~~~~~~~~~~
+
+The event port reports, in every cycle, at most one change of a tag entry and at most one error. It has no ready. Counters and the testbench read it, and it is the observation point for the directory: the last ``EvCommit`` for a set and way gives that entry's content.
+
+================  ==================  ===============================================================
+Field             Width (full/small)  Meaning
+================  ==================  ===============================================================
+err               4                   error code (0 none, see Errors)
+err_set, err_way  10, 4 / 10, 3       location of the error
+kind              3                   0 none, 1 EvCommit, 2 EvDeleted, 3 EvError, 4 EvInitDone
+hit               1                   the operation found its line in the slice
+alloc             1                   the operation allocated this way to a new line
+opcode            4                   request opcode inside the slice (see below)
+req_part          4 / 2               partition of the queue that the request came from
+tracker           6                   tracker of the operation
+set, way          10, 4 / 10, 3       the tag entry written
+line_valid        1                   the entry holds a valid line after the write
+line_addr         41                  line address (byte address bits [47:7]) of the entry
+line_part         4 / 2               partition that owns the line
+line_dirty        1                   the slice copy differs from memory
+line_stash        1                   the line was stashed and not yet read by a core
+dir_mode          2                   0 none, 1 owner pointer, 2 cluster vector, 3 pool pointer
+dir               10 / 8              owner core, cluster vector or pool index
+================  ==================  ===============================================================
+
+The request opcodes inside a slice are 0 ReadShared, 1 ReadUnique, 2 CleanUnique, 3 WriteBack, 4 Evict, 5 IoWrite, 6 IoRead and 7 Delete.
+
+An EvCommit is reported in the cycle after the tag entry is written, before any response that depends on it leaves the slice. After reset, the first events are the initialization sweep, which writes no EvCommit, and then one EvInitDone.
+
+Transactions
+------------
+
+Every request takes a tracker at admission and holds it until it retires. A request from a core is answered as follows.
+
+=============  ===========================================================================================
+Request        Messages
+=============  ===========================================================================================
+ReadShared     data response (DataShared or DataExclusive), then CompAck from the core
+ReadUnique     data response (DataUnique), then CompAck (CompAckData when no_alloc is set)
+CleanUnique    RspComp or a DataUnique data response, then CompAck (CompAckData when no_alloc is set)
+WriteBack      RspPull, write data from the core, then RspWbComp
+Evict          RspWbComp
+=============  ===========================================================================================
+
+Directory
+~~~~~~~~~
+
+Each line in a slice has a directory state that is a superset of the private caches that hold it:
+
+* none: no core holds the line;
+* owner pointer: exactly one core may hold the line, in any state including modified, and no other core holds it;
+* cluster vector: every holder's cluster bit is set; a core in a set cluster may or may not hold the line;
+* pool pointer: a 32-bit sharer vector in the slice's pool (not yet built; lines use the cluster vector).
+
+A snoop for a cluster bit targets all four cores of that cluster, except the requester.
+
+Outcomes
+~~~~~~~~
+
+The outcome of a request depends on the directory state of its line when the request takes effect.
+
+===============  ==============================  ===========================================================
+Request          Directory state                 Outcome
+===============  ==============================  ===========================================================
+ReadShared       line not in the slice or none   DataExclusive; requester becomes the owner
+ReadShared       cluster vector                  DataShared; requester's cluster bit is added
+ReadShared       owner pointer (other core)      SnpShared to the owner; after its ack, DataShared (with the
+                                                 owner's dirty data if it sent any, which the slice also
+                                                 keeps); cluster vector of both cores
+ReadUnique       line not in the slice or none   DataUnique; requester becomes the owner
+ReadUnique       cluster vector or owner         SnpInvalidate to every other possible holder; after all
+                                                 acks, DataUnique (with dirty ack data if any); requester
+                                                 becomes the owner
+CleanUnique      owner pointer to the requester  RspComp
+CleanUnique      any other state                 handled as ReadUnique: DataUnique
+WriteBack        owner pointer to the sender     data written to the slice (line dirty); state none;
+                                                 RspWbComp
+WriteBack        any other state or not present  data dropped; state unchanged; RspWbComp
+Evict            owner pointer to the sender     state none; RspWbComp
+Evict            any other state or not present  state unchanged; RspWbComp
+===============  ==============================  ===========================================================
+
+A read whose line is not in the slice fetches it from memory and allocates a way (see Allocation). If no way may be allocated, the data response has ``no_alloc`` set, the line is not kept in the slice, and the core must not keep the line either. For a ReadUnique or CleanUnique answered with ``no_alloc``, the core performs its write and returns the whole line with CompAckData, and the slice writes it to memory. A ReadShared answered with ``no_alloc`` is acknowledged with a plain CompAck.
+
+The slice never sends data of a line whose owner pointer names another core until that owner's ack has arrived, so a core always receives the latest data.
+
+Allocation
+~~~~~~~~~~
+
+A line is allocated in a way of the requesting partition's way mask that is not deleted and whose line is not in use by another request. If the partition is at its maximum occupancy, only its own valid lines may be replaced. Otherwise invalid ways are taken first, then any line except lines of other partitions at or below their minimum occupancy. The partition's own pseudo-LRU tree picks among the remaining ways. A replaced line that private caches hold is first invalidated in them with SnpInvalidate, and a dirty replaced line is written to memory. Occupancy is counted per partition and slice from the allocation decision, so no partition exceeds its maximum.
+
+When a partition at its maximum has no own line in its mask in the set, the request is served with ``no_alloc``. A miss at the maximum with no own line inside the mask, but own lines elsewhere in the set (after a way-mask change), is meant to evict one of those lines in the background so that the partition moves into its new ways. That eviction is not yet built (see Features not yet served).
+
+Ordering
+~~~~~~~~
+
+Requests to one line take effect in the order in which the slice admitted them, whatever their source. A request is admitted when it leaves the ingress buffer for a tracker. Within one partition, requests are admitted in the order they arrived. Between partitions, the admission order is set by the arbiter (see Ingress) and is free as seen from the ports. Requests to different lines complete in any order.
+
+A request takes effect against the line only after every earlier request to that line has retired, including the CompAck of an earlier data response. A core therefore never receives a snoop for a line between the slice's data response for that line and the core's CompAck.
+
+The following cases arise where requests meet on one line or resource:
+
+* Two cores request one line: the first admitted is served first. The second snoops the first if needed, after the first's CompAck.
+* A snoop meets a WriteBack or Evict in flight: if the slice admitted the other request first, the core answers its snoop (with AckData for a modified line), and the WriteBack's data is later dropped because the directory no longer names the core as owner. If the WriteBack was admitted first, its data is written before the other request takes effect.
+* An upgrade meets an invalidation: two cores share a line and both send CleanUnique. The first admitted invalidates the second. The second is then no longer named by the directory and is answered DataUnique, after the first's line is invalidated in turn.
+* A request that finds its line in a writeback entry or in a memory write that awaits its B response waits for it, or takes the data from the writeback entry. It never reads stale data from memory.
+* A full ingress buffer lowers the ready bits of the partitions at their limit only. Trackers, writeback entries, snoop and response slots that are full delay requests without any message at the ports.
+
+Ingress limits and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each partition has a reserved number of ingress entries and a cap (partition registers). A partition's ready bit is high when, after this cycle's transfers on both request channels, it holds fewer entries than its reserved number, or fewer than its cap while shared entries remain that no other partition's reservation needs. The 64 entries are never exceeded, even when a core request and an I/O request transfer in one cycle.
+
+A request is admitted when its partition holds a tracker credit. A partition may use its reserved trackers and, up to its maximum, any tracker not reserved by another partition. One tracker is kept for maintenance. The arbiter grants one admission per cycle by weighted deficit round robin over partitions whose oldest request is eligible. A partition whose queue was empty is served ahead of the round once per quantum, so an idle partition's first request is granted within 16 cycles. Backlogged partitions share grants in proportion to their weights.
+
+Reset and initialization
+------------------------
+
+There is one clock domain and one reset. The assertion of ``rst_ni`` is asynchronous. Its release is synchronized inside the cache, so the logic leaves reset two cycles after ``rst_ni`` rises. While reset is asserted, every valid and ready output is low, ``irq_o`` is low and ``apb_pready_o`` is low.
+
+After reset, each slice clears its tag, directory, replacement and deletion-map arrays, one set per cycle, which takes 1024 cycles and a few more to drain. The status register shows initialization done per slice, and each slice reports EvInitDone on its event port. The data array is not cleared, because no invalid way is ever read.
+
+The registers are served from the first cycle after reset. Deletion commands written during the sweep are queued and run after it. The request ports open when the sweep of the slice is done and software has set the enable bit. Until then, every ready bit of the request channels is low, so no port accepts a transfer while the logic behind it is in reset or initializing. The write-data ready is low until the sweep ends.
+
+A request that arrives in the first cycle after the ports open is accepted. Reset in the middle of traffic discards every request, tracker and buffered line. Memory transactions in flight at that moment are abandoned, so the memory model must be reset with the cache.
+
+Errors
+------
+
+Tags, data and directory entries carry SECDED codes. A correctable error is corrected on the fly, reported, and the corrected tag entry is written back. An uncorrectable data error returns the affected beats with their poison bits set, and the line stays poisoned in the slice and in any later memory write (WUSER). An uncorrectable tag error is fatal for that entry: it is reported and the entry is not used. Every error is reported on the event port and in the slice's error log, and can raise the interrupt.
+
+==================  =====  ===============================================
+Error               Code   Cause
+==================  =====  ===============================================
+ErrTagCorrected     1      single-bit tag error corrected
+ErrTagFatal         2      uncorrectable tag error
+ErrDataCorrected    3      single-bit data error corrected
+ErrDataPoisoned     4      uncorrectable data error, beats poisoned
+ErrPoolCorrected    5      single-bit pool error corrected
+ErrPoolFatal        6      uncorrectable pool error
+ErrMapCorrected     7      single-bit deletion-map error corrected
+ErrMapFatal         8      uncorrectable deletion-map error
+ErrAxiRead          9      AXI read error, line poisoned
+ErrAxiWrite         10     AXI write error
+ErrBadOpcode        11     unknown request opcode
+ErrBadAck           12     ack or CompAck that nothing waits for
+ErrBadWriteData     13     write data that no pull asked for
+ErrSuspectFull      14     suspect table full, error dropped
+==================  =====  ===============================================
+
+Malformed input never hangs the slice: it is dropped and logged.
+
+Registers
+---------
+
+The register map is given in the register map document, and software sees it through the C header ``sw/include/kls_regs.h``. Configuration changes take effect immediately. Each operation reads the configuration once.
+
+Features not yet served
+-----------------------
+
+The following are part of the block but not yet built. Their ports already have their final shape.
+
+* I/O requests, stashing and the permission matrix: ``io_req_ready_o`` stays low.
+* The shared sharer pool: every shared line uses the cluster vector, and the pool quota and pool-use counters stay at zero.
+* Line deletion from registers and from the suspect table: a deletion command is accepted and answered as not served.
+* The background eviction of a partition's own lines outside its way mask when it is at its maximum.
