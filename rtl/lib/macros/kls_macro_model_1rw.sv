@@ -1,0 +1,28 @@
+// Single-port macro model
+module kls_macro_model_1rw #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 32,
+    localparam int unsigned AddrWidth = $clog2(Depth)
+) (
+    input  logic                 clk,
+    input  logic                 ce_in,
+    input  logic                 we_in,
+    input  logic [AddrWidth-1:0] addr_in,
+    input  logic [    Width-1:0] wd_in,
+    output logic [    Width-1:0] rd_out
+);
+
+  logic [Width-1:0] mem[Depth];
+
+  // Write, or read into the output register
+  // The output register loads only on a read and keeps its value through writes and idle cycles.
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
