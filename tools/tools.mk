@@ -1,0 +1,46 @@
+# Commands of the simulator, synthesis, equivalence checker and router
+
+SIM := poppy
+SYNTH := gatesyn
+EQUIV := eqcheck
+ROUTER := laypnr
+
+# Simulator, plain SystemVerilog testbench
+SIM_SV_CMD = $(SIM) sim -f $(MACRO_MODELS_F) -f $(FILELIST) --top $(TOP) --seed $(SEED)
+
+# Simulator, cocotb testbench
+# A failed cocotb test still exits 0 here, so the caller reads the results file.
+COCOTB_VPI = $(shell cocotb-config --lib-name-path vpi icarus)
+COCOTB_GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
+SIM_COCOTB_CMD = \
+  COCOTB_TEST_MODULES=$(MODULE) \
+  COCOTB_TOPLEVEL=$(TOP) \
+  COCOTB_RANDOM_SEED=$(SEED) \
+  COCOTB_RESULTS_FILE=$(abspath $(OUTDIR))/results.xml \
+  PYGPI_PYTHON_BIN=$(shell cocotb-config --python-bin) \
+  GPI_USERS="$(COCOTB_GPI_USERS)" \
+  PYTHONPATH=$(abspath $(MODULE_DIR))$(if $(PYTHONPATH),:$(PYTHONPATH)) \
+  $(SIM) sim -f $(MACRO_MODELS_F) -f $(FILELIST) --top $(TOP) --seed $(SEED) \
+    --timescale 1ns/1ps -vpi $(COCOTB_VPI)
+
+# Synthesis front end: refuse latches, loops, undriven and multiply driven nets
+# The macro models are read as trusted text and the macros stay black boxes.
+elab_cmd = $(SYNTH) lint --rules chip --no-latches \
+  $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(SYN_MACROS)) \
+  --top $(1) -f $(2)
+
+# Synthesis of one build, macros as black boxes from their Liberty files
+synth_cmd = \
+  SYNTH_CELL_LIBS="$(SYN_SLOW_LIBS)" \
+  SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+  SYNTH_DONT_USE="$(SYN_DONT_USE)" \
+  SYNTH_THREADS=$(JOBS) \
+  $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(4)
+
+# Equivalence checker and router, for the layout flow
+EQUIV_CMD = $(EQUIV) --config
+ROUTER_EXE = $(shell command -v $(ROUTER))
+
+# Versions for tools/README.rst
+tool-versions:
+	@for tool in $(SIM) $(SYNTH) $(EQUIV) $(ROUTER); do $$tool --version | head -n 1; done
