@@ -1,0 +1,97 @@
+# Cache build, lint and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+
+BUILD_DIR := build
+BUILDS := small full
+JOBS ?= $(shell nproc)
+VERILATOR_JOBS ?= 2
+LIB_ONLY ?=
+
+LIB_FILELIST := rtl/lib/kls_lib.f
+ELAB_LIB_TOPS := kls_secded_enc kls_secded_dec kls_ram_1rw kls_ram_1r1w kls_fifo kls_rst_sync
+MACRO_MODELS_F := rtl/lib/macros/kls_macros.f
+MACRO_MODELS := $(shell grep -v '^\s*\(#\|//\|$$\)' $(MACRO_MODELS_F))
+VERILATOR_WAIVERS := rtl/lint/verilator.vlt
+
+include syn/asap7.mk
+include tools/tools.mk
+
+.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator sim-cocotb
+
+all: lint elab test
+
+# Lint
+lint: lint-lib $(if $(LIB_ONLY),,$(addprefix lint-build-,$(BUILDS)))
+	@echo "lint: passed$(if $(LIB_ONLY), (library only, builds not linted))"
+
+lint-lib:
+	@echo "lint: library (Verilator, slang)"
+	@verilator --lint-only --quiet -Wall $(VERILATOR_WAIVERS) rtl/lint/verilator_lib.vlt \
+	  -f $(MACRO_MODELS_F) -f $(LIB_FILELIST)
+	@slang -Wextra -Werror -q -f $(MACRO_MODELS_F) -f $(LIB_FILELIST)
+
+lint-build-%: check-build-%
+	@echo "lint: kls_llc_$* (Verilator, slang)"
+	@verilator --lint-only --quiet -Wall $(VERILATOR_WAIVERS) -f $(MACRO_MODELS_F) -f rtl/kls_llc_$*.f \
+	  --top-module kls_llc_$*
+	@slang -Wextra -Werror -q -f $(MACRO_MODELS_F) -f rtl/kls_llc_$*.f --top kls_llc_$*
+
+check-build-%:
+	@test -f rtl/kls_llc_$*.f || { echo "error: rtl/kls_llc_$*.f is missing" >&2; exit 1; }
+
+# Synthesis front-end checks
+elab: $(addprefix elab-lib-,$(ELAB_LIB_TOPS)) $(if $(LIB_ONLY),,$(addprefix elab-build-,$(BUILDS)))
+	@echo "elab: passed$(if $(LIB_ONLY), (library only, builds not read))"
+
+elab-lib-%:
+	@echo "elab: $*"
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(call elab_cmd,$*,$(LIB_FILELIST)) > $(BUILD_DIR)/elab/$*.log 2>&1 \
+	  || { cat $(BUILD_DIR)/elab/$*.log; exit 1; }
+
+elab-build-%: check-build-%
+	@echo "elab: kls_llc_$*"
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(call elab_cmd,kls_llc_$*,rtl/kls_llc_$*.f) > $(BUILD_DIR)/elab/kls_llc_$*.log 2>&1 \
+	  || { cat $(BUILD_DIR)/elab/kls_llc_$*.log; exit 1; }
+
+# Tests
+test:
+	@python3 dv/run_tests.py --jobs $(JOBS)
+
+# One test, as the test runner calls it
+sim-sv:
+	@$(SIM_SV_CMD)
+
+sim-sv-verilator:
+	@verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+	  -j $(VERILATOR_JOBS) -f $(MACRO_MODELS_F) -f $(FILELIST) --top-module $(TOP) \
+	  --Mdir $(OUTDIR)/obj -o sim > $(OUTDIR)/build.log 2>&1 \
+	  || { cat $(OUTDIR)/build.log; exit 1; }
+	@$(OUTDIR)/obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+sim-cocotb:
+	@rm -f $(OUTDIR)/results.xml
+	@$(SIM_COCOTB_CMD)
+
+# Protocol models, outside CI
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "error: model/model.mk is missing" >&2
+	@exit 1
+endif
+
+# Full-build synthesis, outside CI
+synth: check-build-full
+	@mkdir -p $(BUILD_DIR)/synth
+	@echo "synth: kls_llc_full, log in $(BUILD_DIR)/synth/kls_llc_full.log"
+	@$(call synth_cmd,kls_llc_full,rtl/kls_llc_full.f,syn/kls_llc.sdc,$(BUILD_DIR)/synth) \
+	  > $(BUILD_DIR)/synth/kls_llc_full.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/kls_llc_full.log; exit 1; }
+	@grep "^synth:" $(BUILD_DIR)/synth/kls_llc_full.log
+
+clean:
+	rm -rf $(BUILD_DIR)

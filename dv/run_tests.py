@@ -1,0 +1,200 @@
+#!/usr/bin/env python3
+"""Test runner"""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TARGETS = {"sv": "sim-sv", "sv-verilator": "sim-sv-verilator", "cocotb": "sim-cocotb"}
+DEFAULT_TIMEOUT = 900
+
+
+@dataclass
+class Test:
+    name: str
+    kind: str
+    files: str
+    top: str
+    seed: int
+    options: dict = field(default_factory=dict)
+    known_issue: str = ""
+
+
+@dataclass
+class Result:
+    test: Test
+    passed: bool
+    reason: str
+    seconds: float
+    log: Path
+
+
+def parse_list(path):
+    """Read the test list and collect every line that does not parse."""
+    tests = []
+    errors = []
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        text = line.strip()
+        if not text or text.startswith("#"):
+            continue
+        known_issue = ""
+        if "known-issue:" in text:
+            text, known_issue = (part.strip() for part in text.split("known-issue:", 1))
+            if not known_issue:
+                errors.append(f"{path}:{number}: known-issue needs a reason")
+                continue
+        words = shlex.split(text)
+        if len(words) < 5:
+            errors.append(f"{path}:{number}: expected name, kind, files, top and seed")
+            continue
+        name, kind, files, top, seed = words[:5]
+        options = {}
+        for word in words[5:]:
+            key, equals, value = word.partition("=")
+            if not equals or not value:
+                errors.append(f"{path}:{number}: option '{word}' is not key=value")
+            options[key] = value
+        if kind not in TARGETS:
+            errors.append(f"{path}:{number}: unknown kind '{kind}'")
+        if not seed.isdigit():
+            errors.append(f"{path}:{number}: seed '{seed}' is not a number")
+            continue
+        if kind == "cocotb" and "module" not in options:
+            errors.append(f"{path}:{number}: a cocotb test needs module=PATH")
+        unknown = set(options) - {"module", "timeout"}
+        if unknown:
+            errors.append(f"{path}:{number}: unknown options {sorted(unknown)}")
+        if any(test.name == name for test in tests):
+            errors.append(f"{path}:{number}: test '{name}' listed twice")
+        tests.append(Test(name, kind, files, top, int(seed), options, known_issue))
+    return tests, errors
+
+
+def read_cocotb_results(path):
+    """Return None when every test case passed, else the reason."""
+    if not path.is_file():
+        return "no results file"
+    try:
+        tree = ElementTree.parse(path)
+    except ElementTree.ParseError as error:
+        return f"results file does not parse ({error})"
+    cases = list(tree.getroot().iter("testcase"))
+    if not cases:
+        return "results file holds no test case"
+    bad = []
+    for case in cases:
+        for outcome in ("failure", "error", "skipped"):
+            if case.find(outcome) is not None:
+                bad.append(f"{case.get('name')} {outcome}")
+    if bad:
+        return f"{len(bad)} of {len(cases)} cases: " + ", ".join(bad)
+    return None
+
+
+def run_test(test, make):
+    """Run one test through its make target and judge it."""
+    outdir = ROOT / "build" / "test" / test.name
+    shutil.rmtree(outdir, ignore_errors=True)
+    outdir.mkdir(parents=True)
+    log = outdir / "run.log"
+    command = [
+        make, "-s", TARGETS[test.kind],
+        f"TEST={test.name}",
+        f"FILELIST={test.files}",
+        f"TOP={test.top}",
+        f"SEED={test.seed}",
+        f"OUTDIR={outdir.relative_to(ROOT)}",
+    ]
+    if test.kind == "cocotb":
+        module = Path(test.options["module"])
+        command += [f"MODULE={module.stem}", f"MODULE_DIR={module.parent}"]
+    timeout = int(test.options.get("timeout", DEFAULT_TIMEOUT))
+    start = time.monotonic()
+    with log.open("w") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # Stop the simulator too, not only make
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+    seconds = time.monotonic() - start
+    if code is None:
+        return Result(test, False, f"timed out after {timeout} s", seconds, log)
+    if code != 0:
+        return Result(test, False, f"exit code {code}", seconds, log)
+    if test.kind == "cocotb":
+        reason = read_cocotb_results(outdir / "results.xml")
+        if reason:
+            return Result(test, False, reason, seconds, log)
+    return Result(test, True, "", seconds, log)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the tests of a test list.")
+    parser.add_argument("--list", type=Path, default=ROOT / "dv" / "tests.list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--filter", default="*", help="glob over test names")
+    args = parser.parse_args()
+
+    tests, errors = parse_list(args.list)
+    for error in errors:
+        print(f"error: {error}")
+    tests = [test for test in tests if fnmatch.fnmatch(test.name, args.filter)]
+    if errors or not tests:
+        if not tests:
+            print("error: no test selected")
+        print(f"0 passed, {max(len(tests) + len(errors), 1)} failed")
+        return 1
+
+    make = shutil.which("make") or "make"
+    total = len(tests)
+    results = []
+    print(f"running {total} tests on {args.jobs} jobs", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        futures = [pool.submit(run_test, test, make) for test in tests]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            verdict = "PASS" if result.passed else "FAIL"
+            if result.test.known_issue:
+                verdict += " (known issue)"
+            detail = "" if result.passed else f": {result.reason}, see {result.log.relative_to(ROOT)}"
+            print(f"[{len(results)}/{total}] {result.test.name} ... {verdict}"
+                  f" ({result.seconds:.1f} s){detail}", flush=True)
+
+    results.sort(key=lambda result: tests.index(result.test))
+    passed = [result for result in results if result.passed]
+    failed = [result for result in results if not result.passed]
+    known = [result for result in failed if result.test.known_issue]
+    unexpected = [result for result in failed if not result.test.known_issue]
+    fixed = [result for result in passed if result.test.known_issue]
+
+    for result in unexpected:
+        print(f"failed: {result.test.name} ({result.reason})")
+    for result in fixed:
+        print(f"known issue now passes, unlist it: {result.test.name}")
+    if known:
+        print("known issues: " + ", ".join(
+            f"{result.test.name} ({result.test.known_issue})" for result in known))
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
