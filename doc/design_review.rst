@@ -1,0 +1,135 @@
+Design review
+=============
+
+The plan of the cache was reviewed twice before design work, by readers who had only the requirements and the plan. Each row below is a fault that was shown with a concrete failing case, the fix that the design now carries, and the test or run that covers it. Where the covering test is not yet written or the part is not yet built, the row says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A miss picks as victim a way whose line another core is about to receive (awaiting CompAck or pulled data). The victim's back-invalidation reaches that core before the data, and the fill then drops a line that the core holds.
+     - data corruption
+     - A tracker records line, set and way at S3. A way held by a tracker or by an operation in S4 or S5 is never a victim, and a hit on it sleeps behind the holder.
+     - ``test_victim_held_ways`` (top level); assertion that no victim is held, in the tag pipeline
+   * - 2
+     - A fill writes a way at S4 while a miss to the same set reads the set. The miss reaches S3 after the write has left the pipeline and allocates over the new line.
+     - data corruption
+     - The write bypass covers every write in the four cycles after an operation drove its read.
+     - ``test_same_set_distance`` (operations to one set at distances 0 to 5 cycles); pipeline model (``make model``)
+   * - 3
+     - A core silently writes a line that it owns. Another core's ReadShared hits and receives the stale array copy while SnpShared is still out.
+     - data corruption
+     - No data leaves for an owned line until the owner's ack. Dirty ack data goes to the requester and is written by a completion pass.
+     - ``test_owned_line_read``
+   * - 4
+     - Two cores share a line under a cluster bit. One upgrades and writes, a third reads so the line falls back to the cluster bit, and the second core's queued CleanUnique gets a dataless completion although it lost its copy.
+     - data corruption
+     - An upgrade gets a completion only when the directory names the requester exactly. Otherwise it is answered DataUnique.
+     - ``test_upgrade_after_fallback``
+   * - 5
+     - Three writes to one line sleep behind the first and wake in the wrong order.
+     - data corruption
+     - Requests to one line are chained in admission order and wake in that order.
+     - ``test_same_line_order``
+   * - 6
+     - A stream of read hits keeps the data channel busy and a finished miss never sends its line.
+     - hang of a partition
+     - Hit data and miss lines alternate on the data channel when both wait.
+     - ``test_miss_not_starved``; response unit testbench
+   * - 7
+     - One partition fills all 64 ingress entries, or a core and an I/O request in one cycle overflow a buffer with 63 entries used.
+     - starvation, lost request
+     - Reserved and capped entries per partition, and ready bits computed after both channels' transfers.
+     - ingress unit testbench; ``test_ingress_flood``
+   * - 8
+     - A partition with no reserved trackers floods denied stashes, fills the writeback buffer, and other partitions' operations replay without end.
+     - starvation
+     - An operation missing a resource sleeps until one frees. Four writeback entries are reserved for evictions and one for deletions.
+     - writeback-class checks in the memory-port testbench; the stash flood test waits for the stash engine (not yet built)
+   * - 9
+     - A partition at its maximum takes an invalid way and exceeds the maximum, or a partition below its minimum cannot replace its own lines.
+     - quota violation, unreplaceable lines
+     - At the maximum only own lines are replaced. The minimum protects a partition only against others.
+     - ``test_occupancy_bounds``
+   * - 10
+     - A deletion written during the initialization sweep is cleared by the sweep, and requests allocate the entry.
+     - deleted entry allocated
+     - Deletion commands are queued until the sweep ends, and the request ports open only after software sets the enable bit.
+     - initialization unit testbench (queueing); the allocation check waits for line deletion (not yet built)
+   * - 11
+     - With a 256-bit data channel a read hit takes four cycles, and back-to-back hits miss the 14-cycle latency.
+     - target miss
+     - The core data channel carries a whole line per transfer.
+     - ``test_hit_throughput``
+   * - 12
+     - Fills and replays of three streaming partitions take every pipeline slot from a fourth partition.
+     - target miss
+     - Resource sleeps, and S0 alternates between new requests and tracker passes.
+     - isolation test (waits for stashing)
+   * - 13
+     - Writeback entries held until the B response limit a write stream to 40% of the bus.
+     - target miss
+     - An entry frees after its last W beat, its address stays in a 48-entry pending-write table until B, and clean owned victims write nothing.
+     - ``test_miss_bandwidth``; memory-port testbench
+   * - 14
+     - The 48-way pick and 64 address compares at S0 take about 2.8 ns of the 3.125 ns period.
+     - timing
+     - The compares move to S1 and their results are used at S3.
+     - ``make synth`` timing report
+   * - 15
+     - Arrays over 4,096 bits were held to need single-port macros.
+     - none (not adopted)
+     - Not adopted. The platform has one-read one-write register-file macros, and the RAM wrapper tiles them with each tag way in its own column.
+     - ``make synth`` with the macros as black boxes
+   * - 16
+     - A second ReadShared of one line waits for the first core's CompAck, so a contended hit takes longer than 14 cycles.
+     - latency (not adopted)
+     - Not adopted. The 14-cycle figure is for an uncontended hit, and serializing one line's requests until CompAck keeps snoops from overtaking data. The contended latency is measured and reported.
+     - ``test_contended_latency``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - No way may be allocated for a core's ReadUnique, so the line is returned with no_alloc. The core holds a modified line that no request can write back, because a WriteBack from a core the directory does not record is dropped.
+     - data loss
+     - A no_alloc ReadUnique or CleanUnique reserves a writeback entry, and the core returns the line with CompAckData, which the slice writes to memory.
+     - ``test_noalloc_unique_store``
+   * - R2
+     - Under a cluster vector, a core's queued WriteBack runs after two other cores took and downgraded the line. The cluster bit still covers the first core, so its stale data overwrites newer data.
+     - data corruption
+     - WriteBack data is accepted only when the entry holds an owner pointer that names the sender.
+     - ``test_stale_writeback_cluster``
+   * - R3
+     - An I/O write and a core WriteBack to one line both wait for pulled data. Each one's pass finds the other's tracker active and sleeps behind it.
+     - hang
+     - A tracker records its line at admission, and a request waits only for trackers on its line admitted before it.
+     - ``test_writeback_read_pull_order`` (core WriteBack and read); the I/O case waits for the I/O path
+   * - R4
+     - A request matches a tracker at S1, the tracker retires before S3, and the request links behind a tracker that will never wake it.
+     - hang
+     - Same-line order is set at admission, and a retirement or B response between S1 and S3 clears the operation's match.
+     - message and pipeline models (``make model``); assertion in the tracker that no sleeper waits on a free tracker
+   * - R5
+     - A partition at its maximum whose way mask moved to empty ways can never allocate again, because its old lines outside the mask are protected by its minimum.
+     - quota lock-up
+     - A miss at the maximum with no own line inside the mask evicts one of the partition's own lines outside the mask in the background. The rule is in the specification.
+     - not built yet (partition accounting)
