@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/kls_pkg.sv
+rtl/lib/kls_lib_pkg.sv
+rtl/lib/kls_secded_enc.sv
+rtl/lib/kls_secded_dec.sv
+rtl/lib/kls_ram_1rw.sv
+-f rtl/lib/macros/kls_macros.f
+rtl/kls_data_array.sv
+dv/unit/mem/tb_kls_data_array.sv

@@ -1,0 +1,599 @@
+// Memory port
+`include "kls_types.svh"
+
+module kls_mem_port #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type axi_aw_t = logic,
+    parameter type axi_w_t = logic,
+    parameter type axi_b_t = logic,
+    parameter type axi_ar_t = logic,
+    parameter type axi_r_t = logic,
+    localparam int unsigned TrackerWidth = kls_pkg::tracker_width(Cfg),
+    localparam int unsigned LineAddrWidth = kls_pkg::line_addr_width(Cfg),
+    localparam int unsigned EntryWidth = kls_pkg::clog2_min1(Cfg.wb_entries),
+    localparam int unsigned PendingWidth = kls_pkg::clog2_min1(Cfg.pending_writes),
+    localparam int unsigned BeatIndexWidth = $clog2(kls_pkg::BeatsPerLine)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Memory reads of the pipe
+    input  logic                     mem_rd_valid_i,
+    input  logic [ TrackerWidth-1:0] mem_rd_trk_i,
+    input  logic [LineAddrWidth-1:0] mem_rd_addr_i,
+    output logic                     mem_rd_done_valid_o,
+    output logic [ TrackerWidth-1:0] mem_rd_done_trk_o,
+    output logic                     mem_rd_done_error_o,
+
+    // Read beats into the line buffers
+    output logic                          rbeat_valid_o,
+    output logic [      TrackerWidth-1:0] rbeat_trk_o,
+    output logic [    BeatIndexWidth-1:0] rbeat_index_o,
+    output logic [kls_pkg::BeatWidth-1:0] rbeat_data_o,
+    output logic                          rbeat_poison_o,
+
+    // Writeback reservation
+    output logic                     wb_avail_evict_o,
+    output logic                     wb_avail_other_o,
+    input  logic                     wb_alloc_valid_i,
+    input  logic                     wb_alloc_evict_i,
+    input  logic [LineAddrWidth-1:0] wb_alloc_addr_i,
+    output logic [   EntryWidth-1:0] wb_alloc_idx_o,
+
+    // Writeback data
+    input  logic                             wb_fill_valid_i,
+    input  logic [           EntryWidth-1:0] wb_fill_idx_i,
+    input  logic [   kls_pkg::LineWidth-1:0] wb_fill_data_i,
+    input  logic [kls_pkg::BeatsPerLine-1:0] wb_fill_poison_i,
+    input  logic                             wb_lb_valid_i,
+    input  logic [           EntryWidth-1:0] wb_lb_idx_i,
+    input  logic [         TrackerWidth-1:0] wb_lb_trk_i,
+    output logic [         TrackerWidth-1:0] lb_trk_o,
+    input  logic [   kls_pkg::LineWidth-1:0] lb_data_i,
+    input  logic [kls_pkg::BeatsPerLine-1:0] lb_poison_i,
+    input  logic                             wb_ack_valid_i,
+    input  logic [           EntryWidth-1:0] wb_ack_idx_i,
+    input  logic [   kls_pkg::LineWidth-1:0] wb_ack_data_i,
+    input  logic [kls_pkg::BeatsPerLine-1:0] wb_ack_poison_i,
+
+    // Writeback commit
+    input  logic                  wb_commit_valid_i,
+    input  logic [EntryWidth-1:0] wb_commit_idx_i,
+    input  logic                  wb_commit_write_i,
+    output logic                  wb_freed_o,
+
+    // Address compare at S1 and forwarding
+    input  logic [        LineAddrWidth-1:0] cmp_addr_i,
+    output logic                             cmp_wb_hit_o,
+    output logic [           EntryWidth-1:0] cmp_wb_idx_o,
+    output logic [   Cfg.pending_writes-1:0] cmp_pw_vec_o,
+    input  logic [           EntryWidth-1:0] wb_rd_idx_i,
+    output logic [   kls_pkg::LineWidth-1:0] wb_rd_data_o,
+    output logic [kls_pkg::BeatsPerLine-1:0] wb_rd_poison_o,
+    output logic                             pw_done_valid_o,
+    output logic [         PendingWidth-1:0] pw_done_idx_o,
+
+    // AXI4 master
+    output logic    axi_aw_valid_o,
+    output axi_aw_t axi_aw_o,
+    input  logic    axi_aw_ready_i,
+    output logic    axi_w_valid_o,
+    output axi_w_t  axi_w_o,
+    input  logic    axi_w_ready_i,
+    input  logic    axi_b_valid_i,
+    input  axi_b_t  axi_b_i,
+    output logic    axi_b_ready_o,
+    output logic    axi_ar_valid_o,
+    output axi_ar_t axi_ar_o,
+    input  logic    axi_ar_ready_i,
+    input  logic    axi_r_valid_i,
+    input  axi_r_t  axi_r_i,
+    output logic    axi_r_ready_o,
+
+    // Errors
+    output logic          error_valid_o,
+    output kls_pkg::err_e error_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+
+  localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned Pending = Cfg.pending_writes;
+  localparam int unsigned Entries = Cfg.wb_entries;
+  localparam int unsigned Beats = kls_pkg::BeatsPerLine;
+  localparam int unsigned AddrWidth = Cfg.addr_width;
+  localparam logic [7:0] BurstLen = 8'(Beats - 1);
+  localparam logic [2:0] BurstSize = 3'($clog2(kls_pkg::BeatWidth / 8));
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [1:0] RespOkay = 2'b00;
+
+  // A beat sent to the line buffer is readable two cycles after it is presented.
+  localparam int unsigned DoneDelay = 3;
+
+  typedef logic [BeatIndexWidth-1:0] beat_index_t;
+
+  typedef struct packed {
+    trk_t       tracker;
+    line_addr_t addr;
+  } read_req_t;
+
+  if (Pending > (1 << kls_pkg::AxiIdWidth) || Trackers > (1 << kls_pkg::AxiIdWidth))
+  begin : gen_id_check
+    $error("kls_mem_port: %0d pending writes or %0d trackers do not fit the AXI ID", Pending,
+           Trackers);
+  end
+
+  // Writeback buffer
+  logic                           issue_valid;
+  wb_idx_t                        issue_idx;
+  line_addr_t                     issue_addr;
+  logic                           issue_ready;
+  wb_idx_t                        beat_entry;
+  beat_index_t                    beat_index;
+  beat_t                          beat_data;
+  logic                           beat_poison;
+  logic                           write_done;
+  wb_idx_t                        write_done_idx;
+
+  kls_wb_buffer #(
+      .Cfg(Cfg)
+  ) u_wb_buffer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .avail_evict_o(wb_avail_evict_o),
+      .avail_other_o(wb_avail_other_o),
+      .alloc_valid_i(wb_alloc_valid_i),
+      .alloc_evict_i(wb_alloc_evict_i),
+      .alloc_addr_i (wb_alloc_addr_i),
+      .alloc_idx_o  (wb_alloc_idx_o),
+      .fill_valid_i (wb_fill_valid_i),
+      .fill_idx_i   (wb_fill_idx_i),
+      .fill_data_i  (wb_fill_data_i),
+      .fill_poison_i(wb_fill_poison_i),
+      .lb_valid_i   (wb_lb_valid_i),
+      .lb_idx_i     (wb_lb_idx_i),
+      .lb_trk_i     (wb_lb_trk_i),
+      .lb_trk_o     (lb_trk_o),
+      .lb_data_i    (lb_data_i),
+      .lb_poison_i  (lb_poison_i),
+      .ack_valid_i  (wb_ack_valid_i),
+      .ack_idx_i    (wb_ack_idx_i),
+      .ack_data_i   (wb_ack_data_i),
+      .ack_poison_i (wb_ack_poison_i),
+      .commit_valid_i(wb_commit_valid_i),
+      .commit_idx_i (wb_commit_idx_i),
+      .commit_write_i(wb_commit_write_i),
+      .freed_o      (wb_freed_o),
+      .cmp_addr_i   (cmp_addr_i),
+      .cmp_hit_o    (cmp_wb_hit_o),
+      .cmp_idx_o    (cmp_wb_idx_o),
+      .rd_idx_i     (wb_rd_idx_i),
+      .rd_data_o    (wb_rd_data_o),
+      .rd_poison_o  (wb_rd_poison_o),
+      .issue_valid_o(issue_valid),
+      .issue_idx_o  (issue_idx),
+      .issue_addr_o (issue_addr),
+      .issue_ready_i(issue_ready),
+      .beat_idx_i   (beat_entry),
+      .beat_index_i (beat_index),
+      .beat_data_o  (beat_data),
+      .beat_poison_o(beat_poison),
+      .done_valid_i (write_done),
+      .done_idx_i   (write_done_idx)
+  );
+
+  // Pending-write table
+  pw_vec_t                        pending_q;
+  line_addr_t [Pending-1:0]       pending_addr_q;
+  pw_vec_t                        head_match;
+  logic                           head_blocked;
+  logic                           pending_full;
+  pw_idx_t                        pending_free;
+  logic                           b_fire;
+  logic                           aw_load;
+
+  always_comb begin
+    pending_free = '0;
+    for (int index = Pending - 1; index >= 0; index--) begin
+      if (!pending_q[index]) begin
+        pending_free = pw_idx_t'(index);
+      end
+    end
+    for (int unsigned index = 0; index < Pending; index++) begin
+      cmp_pw_vec_o[index] = pending_q[index] && (pending_addr_q[index] == cmp_addr_i);
+      head_match[index]   = pending_q[index] && (pending_addr_q[index] == issue_addr);
+    end
+  end
+
+  assign pending_full = &pending_q;
+  assign head_blocked = |head_match;
+  assign b_fire = axi_b_valid_i && axi_b_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      if (b_fire) begin
+        pending_q[pw_idx_t'(axi_b_i.id)] <= 1'b0;
+      end
+      if (aw_load) begin
+        pending_q[pending_free] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      pending_addr_q[pending_free] <= issue_addr;
+    end
+  end
+
+  // Issue write addresses
+  // A committed line whose earlier write still waits for B stays at the head, so one line
+  // never has two writes in flight.
+  logic    aw_valid_q;
+  axi_aw_t aw_q;
+
+  assign aw_load = issue_valid && !pending_full && !head_blocked &&
+      (!aw_valid_q || axi_aw_ready_i);
+  assign issue_ready = aw_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (!aw_valid_q || axi_aw_ready_i) begin
+      aw_valid_q <= aw_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_q       <= '0;
+      aw_q.id    <= kls_pkg::AxiIdWidth'(pending_free);
+      aw_q.addr  <= {issue_addr, kls_pkg::LineOffsetWidth'(0)};
+      aw_q.len   <= BurstLen;
+      aw_q.size  <= BurstSize;
+      aw_q.burst <= BurstIncr;
+    end
+  end
+
+  assign axi_aw_valid_o = aw_valid_q;
+  assign axi_aw_o = aw_q;
+
+  // Stream write beats in address order
+  logic    w_queue_ready;
+  logic    w_queue_valid;
+  wb_idx_t w_queue_head;
+  logic    w_queue_full;
+  logic    w_queue_empty;
+  logic [$clog2(Entries+1)-1:0] w_queue_count;
+  logic    w_load;
+  logic    w_last_load;
+  beat_index_t w_beat_q;
+  logic    w_valid_q;
+  axi_w_t  w_q;
+  wb_idx_t w_entry_q;
+
+  kls_fifo #(
+      .T    (wb_idx_t),
+      .Depth(Entries)
+  ) u_w_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(aw_load),
+      .push_ready_o(w_queue_ready),
+      .push_data_i (issue_idx),
+      .pop_valid_o (w_queue_valid),
+      .pop_ready_i (w_last_load),
+      .pop_data_o  (w_queue_head),
+      .full_o      (w_queue_full),
+      .empty_o     (w_queue_empty),
+      .count_o     (w_queue_count)
+  );
+
+  assign w_load      = w_queue_valid && (!w_valid_q || axi_w_ready_i);
+  assign w_last_load = w_load && (w_beat_q == beat_index_t'(Beats - 1));
+  assign beat_entry  = w_queue_head;
+  assign beat_index  = w_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_beat_q  <= '0;
+    end else begin
+      if (!w_valid_q || axi_w_ready_i) begin
+        w_valid_q <= w_load;
+      end
+      if (w_load) begin
+        w_beat_q <= w_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_q       <= '0;
+      w_q.data  <= beat_data;
+      w_q.strb  <= '1;
+      w_q.last  <= w_last_load;
+      w_q.user  <= beat_poison;
+      w_entry_q <= w_queue_head;
+    end
+  end
+
+  assign axi_w_valid_o  = w_valid_q;
+  assign axi_w_o        = w_q;
+
+  // Free the entry once its last beat is taken
+  assign write_done     = w_valid_q && axi_w_ready_i && w_q.last;
+  assign write_done_idx = w_entry_q;
+
+  // Retire pending writes on B
+  logic    pw_done_valid_q;
+  pw_idx_t pw_done_idx_q;
+  logic    b_error;
+
+  assign axi_b_ready_o = 1'b1;
+  assign b_error = b_fire && (axi_b_i.resp != RespOkay);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pw_done_valid_q <= 1'b0;
+      pw_done_idx_q   <= '0;
+    end else begin
+      pw_done_valid_q <= b_fire;
+      if (b_fire) begin
+        pw_done_idx_q <= pw_idx_t'(axi_b_i.id);
+      end
+    end
+  end
+
+  assign pw_done_valid_o = pw_done_valid_q;
+  assign pw_done_idx_o   = pw_done_idx_q;
+
+  // Queue read requests
+  read_req_t read_push;
+  read_req_t read_head;
+  logic      read_ready;
+  logic      read_valid;
+  logic      read_full;
+  logic      read_empty;
+  logic [$clog2(Trackers+1)-1:0] read_count;
+  logic      ar_load;
+  logic      ar_valid_q;
+  axi_ar_t   ar_q;
+
+  assign read_push.tracker = mem_rd_trk_i;
+  assign read_push.addr    = mem_rd_addr_i;
+
+  kls_fifo #(
+      .T    (read_req_t),
+      .Depth(Trackers)
+  ) u_read_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(mem_rd_valid_i),
+      .push_ready_o(read_ready),
+      .push_data_i (read_push),
+      .pop_valid_o (read_valid),
+      .pop_ready_i (ar_load),
+      .pop_data_o  (read_head),
+      .full_o      (read_full),
+      .empty_o     (read_empty),
+      .count_o     (read_count)
+  );
+
+  // Issue read addresses
+  assign ar_load = read_valid && (!ar_valid_q || axi_ar_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (!ar_valid_q || axi_ar_ready_i) begin
+      ar_valid_q <= ar_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      ar_q       <= '0;
+      ar_q.id    <= kls_pkg::AxiIdWidth'(read_head.tracker);
+      ar_q.addr  <= {read_head.addr, kls_pkg::LineOffsetWidth'(0)};
+      ar_q.len   <= BurstLen;
+      ar_q.size  <= BurstSize;
+      ar_q.burst <= BurstIncr;
+    end
+  end
+
+  assign axi_ar_valid_o = ar_valid_q;
+  assign axi_ar_o = ar_q;
+
+  // Count read beats per tracker
+  // Bursts of different IDs may interleave, so each tracker keeps its own beat count.
+  logic        [Trackers-1:0][BeatIndexWidth-1:0] r_beat_q;
+  trk_vec_t                                       r_error_q;
+  trk_t                                           r_trk;
+  beat_index_t                                    r_beat;
+  logic                                           r_fire;
+  logic                                           r_beat_error;
+  logic                                           r_done;
+  logic                                           r_done_error;
+
+  assign axi_r_ready_o = 1'b1;
+  assign r_fire = axi_r_valid_i;
+  assign r_trk = trk_t'(axi_r_i.id);
+  assign r_beat = r_beat_q[r_trk];
+  assign r_beat_error = (axi_r_i.resp != RespOkay);
+  assign r_done = r_fire && axi_r_i.last;
+  assign r_done_error = r_error_q[r_trk] || r_beat_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_beat_q  <= '0;
+      r_error_q <= '0;
+    end else if (r_fire) begin
+      r_beat_q[r_trk]  <= axi_r_i.last ? '0 : r_beat + 1'b1;
+      r_error_q[r_trk] <= axi_r_i.last ? 1'b0 : r_done_error;
+    end
+  end
+
+  // Write beats into the line buffer
+  logic        rbeat_valid_q;
+  trk_t        rbeat_trk_q;
+  beat_index_t rbeat_index_q;
+  beat_t       rbeat_data_q;
+  logic        rbeat_poison_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rbeat_valid_q <= 1'b0;
+    end else begin
+      rbeat_valid_q <= r_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_fire) begin
+      rbeat_trk_q    <= r_trk;
+      rbeat_index_q  <= r_beat;
+      rbeat_data_q   <= axi_r_i.data;
+      rbeat_poison_q <= r_beat_error;
+    end
+  end
+
+  assign rbeat_valid_o  = rbeat_valid_q;
+  assign rbeat_trk_o    = rbeat_trk_q;
+  assign rbeat_index_o  = rbeat_index_q;
+  assign rbeat_data_o   = rbeat_data_q;
+  assign rbeat_poison_o = rbeat_poison_q;
+
+  // Report the read once its last beat is readable
+  logic [DoneDelay-1:0] done_valid_q;
+  trk_t [DoneDelay-1:0] done_trk_q;
+  logic [DoneDelay-1:0] done_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= '0;
+      done_trk_q   <= '0;
+      done_error_q <= '0;
+    end else begin
+      done_valid_q <= {done_valid_q[DoneDelay-2:0], r_done};
+      done_trk_q   <= {done_trk_q[DoneDelay-2:0], r_trk};
+      done_error_q <= {done_error_q[DoneDelay-2:0], r_done && r_done_error};
+    end
+  end
+
+  assign mem_rd_done_valid_o = done_valid_q[DoneDelay-1];
+  assign mem_rd_done_trk_o   = done_trk_q[DoneDelay-1];
+  assign mem_rd_done_error_o = done_error_q[DoneDelay-1];
+
+  // Report bus errors
+  // A write and a read error can arrive together, so each kind waits in its own flag and the
+  // port sends one per cycle. Errors of one kind that arrive faster than that merge.
+  logic          write_error_q;
+  logic          read_error_q;
+  logic          send_write;
+  logic          send_read;
+  logic          error_valid_q;
+  kls_pkg::err_e error_q;
+
+  assign send_write = write_error_q;
+  assign send_read  = read_error_q && !write_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_error_q <= 1'b0;
+      read_error_q  <= 1'b0;
+      error_valid_q <= 1'b0;
+      error_q       <= kls_pkg::ErrNone;
+    end else begin
+      write_error_q <= b_error || (write_error_q && !send_write);
+      read_error_q  <= (r_done && r_done_error) || (read_error_q && !send_read);
+      error_valid_q <= send_write || send_read;
+      if (send_write) begin
+        error_q <= kls_pkg::ErrAxiWrite;
+      end else if (send_read) begin
+        error_q <= kls_pkg::ErrAxiRead;
+      end
+    end
+  end
+
+  assign error_valid_o = error_valid_q;
+  assign error_o       = error_q;
+
+  logic unused_status;
+  assign unused_status = w_queue_full ^ w_queue_empty ^ (^w_queue_count) ^ read_full ^
+      read_empty ^ (^read_count);
+
+`ifndef SYNTHESIS
+  // Reads open per tracker
+  trk_vec_t read_open_q;
+  int unsigned aw_same_line;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_open_q <= '0;
+    end else begin
+      if (r_done) begin
+        read_open_q[r_trk] <= 1'b0;
+      end
+      if (mem_rd_valid_i) begin
+        read_open_q[mem_rd_trk_i] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    aw_same_line = 0;
+    for (int unsigned index = 0; index < Pending; index++) begin
+      if (pending_q[index] && pending_addr_q[index] == aw_q.addr[AddrWidth-1:kls_pkg::LineOffsetWidth])
+      begin
+        aw_same_line++;
+      end
+    end
+  end
+
+  // AXI handshakes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(axi_aw_o))
+  else $error("kls_mem_port: AW dropped or changed before ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(axi_w_o))
+  else $error("kls_mem_port: W dropped or changed before ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(axi_ar_o))
+  else $error("kls_mem_port: AR dropped or changed before ready");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !$isunknown({axi_aw_ready_i, axi_w_ready_i, axi_b_valid_i, axi_ar_ready_i,
+                                axi_r_valid_i, mem_rd_valid_i}))
+  else $error("kls_mem_port: unknown handshake");
+
+  // One write per line in flight
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   axi_aw_valid_o |-> aw_same_line == 1)
+  else $error("kls_mem_port: write of line %h while %0d writes of it are pending",
+              aw_q.addr[AddrWidth-1:kls_pkg::LineOffsetWidth], aw_same_line);
+
+  // Responses match requests
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   b_fire |-> 32'(axi_b_i.id) < Pending && pending_q[pw_idx_t'(axi_b_i.id)])
+  else $error("kls_mem_port: B for ID %0d, no write pending", axi_b_i.id);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_fire |-> 32'(axi_r_i.id) < Trackers && read_open_q[r_trk])
+  else $error("kls_mem_port: R beat for ID %0d, no read open", axi_r_i.id);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   r_fire |-> axi_r_i.last == (r_beat == beat_index_t'(Beats - 1)))
+  else $error("kls_mem_port: R last on beat %0d", r_beat);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   mem_rd_valid_i |-> read_ready && !read_open_q[mem_rd_trk_i])
+  else $error("kls_mem_port: second read for tracker %0d", mem_rd_trk_i);
+
+  // Queue bounds
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> w_queue_ready)
+  else $error("kls_mem_port: write beat queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q |-> w_q.strb == '1)
+  else $error("kls_mem_port: partial write strobe");
+`endif
+
+endmodule
