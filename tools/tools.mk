@@ -8,6 +8,9 @@ ROUTER := laypnr
 # Simulator, plain SystemVerilog testbench
 SIM_SV_CMD = $(SIM) sim -f $(MACRO_MODELS_F) -f $(FILELIST) --top $(TOP) --seed $(SEED)
 
+# Simulator, elaboration only
+SIM_SV_BUILD_CMD = $(SIM) elab -f $(MACRO_MODELS_F) -f $(FILELIST) --top $(TOP)
+
 # Simulator, cocotb testbench
 # A failed cocotb test still exits 0 here, so the caller reads the results file.
 COCOTB_VPI = $(shell cocotb-config --lib-name-path vpi icarus)
