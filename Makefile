@@ -18,7 +18,8 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 include syn/asap7.mk
 include tools/tools.mk
 
-.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator sim-cocotb
+.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator sim-cocotb mutants \
+  sim-sv-build sim-sv-verilator-build
 
 all: lint elab test
 
@@ -75,6 +76,21 @@ sim-sv-verilator:
 sim-cocotb:
 	@rm -f $(OUTDIR)/results.xml
 	@$(SIM_COCOTB_CMD)
+
+# Units whose mutant rows run, extended in the landing where a unit's own tests first pass
+MUTANT_UNITS := lib
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+
+# Planted test bugs, run on copies under build/mutants
+mutants:
+	@python3 dv/mutants/run.py --table $(MUTANT_TABLE) --units "$(MUTANT_UNITS)" --jobs $(JOBS)
+
+# Build only, for the mutant runner
+sim-sv-build:
+	@$(SIM_SV_BUILD_CMD)
+
+sim-sv-verilator-build:
+	@verilator --lint-only --timing -Wno-fatal -f $(MACRO_MODELS_F) -f $(FILELIST) --top-module $(TOP)
 
 # Protocol models, outside CI
 ifneq ($(wildcard model/model.mk),)

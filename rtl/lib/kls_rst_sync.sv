@@ -25,7 +25,9 @@ module kls_rst_sync #(
     $error("kls_rst_sync: at least two stages are needed");
   end
 
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no)
+  // Check one edge later, because a reset held low from time zero has no falling edge and is only
+  // taken at the first clock edge.
+  assert property (@(posedge clk_i) !rst_ni |=> !rst_no)
   else $error("kls_rst_sync: output released during reset");
   assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, Stages))
   else $error("kls_rst_sync: released too early");
