@@ -149,7 +149,8 @@ Snoop channel
 ===========  ==================  ==================================================
 Field        Width (full/small)  Meaning
 ===========  ==================  ==================================================
-snoop_id     6                   id that every ack of this snoop must carry
+snoop_id     6                   the tracker of the operation that sends the snoop;
+                                 every ack of this snoop carries it
 targets      32 / 8              one bit per core that must act and ack
 addr         48                  byte address of the line, bits [6:0] zero
 opcode       2                   0 SnpInvalidate, 1 SnpShared, 2 StashHint
@@ -166,7 +167,9 @@ SnpShared       keep at most a clean shared copy; ack with data if the copy was 
 StashHint       a prefetch hint for a stash target (not yet sent, see Features not yet served)
 ==============  ================================================================================
 
-A core with a WriteBack of the line outstanding (pull not yet answered) still holds the modified data. It answers the snoop with AckData and drops the line, and later answers the pull with the same data, which the slice then drops.
+A core with a WriteBack of the line outstanding (pull not yet answered) still holds the modified data. It answers the snoop with AckData and drops the line, and later answers the pull with the same data, which the slice then drops. A second snoop of that line before the pull finds the line gone and is answered with AckNoData.
+
+A slice sends at most one snoop message per tracker at a time, and the next only after every ack of the previous one has arrived.
 
 Snoop ack channel
 ~~~~~~~~~~~~~~~~~
@@ -228,7 +231,7 @@ dir               10 / 8              owner core, cluster vector or pool index
 
 The request opcodes inside a slice are 0 ReadShared, 1 ReadUnique, 2 CleanUnique, 3 WriteBack, 4 Evict, 5 IoWrite, 6 IoRead and 7 Delete.
 
-An EvCommit is reported in the cycle after the tag entry is written, before any response that depends on it leaves the slice. After reset, the first events are the initialization sweep, which writes no EvCommit, and then one EvInitDone.
+An EvCommit is reported in the cycle after the tag entry is written, and no later than the cycle in which a response that depends on it is transferred at the port. An EvDeleted names the deleted entry in ``set`` and ``way``. An error is reported in the ``err`` fields of the same record and may come with or without a tag change. An AXI read error is reported at least once per failed burst. After reset, the first events are the initialization sweep, which writes no EvCommit, and then one EvInitDone.
 
 Transactions
 ------------
@@ -283,16 +286,20 @@ Evict            owner pointer to the sender     state none; RspWbComp
 Evict            any other state or not present  state unchanged; RspWbComp
 ===============  ==============================  ===========================================================
 
-A read whose line is not in the slice fetches it from memory and allocates a way (see Allocation). If no way may be allocated, the data response has ``no_alloc`` set, the line is not kept in the slice, and the core must not keep the line either. For a ReadUnique or CleanUnique answered with ``no_alloc``, the core performs its write and returns the whole line with CompAckData, and the slice writes it to memory. A ReadShared answered with ``no_alloc`` is acknowledged with a plain CompAck.
+A read whose line is not in the slice fetches it from memory and allocates a way (see Allocation). If no way may be allocated, the data response has ``no_alloc`` set, the line is not kept in the slice, and the core must not keep the line either. A ReadShared answered with ``no_alloc`` gets DataShared, and a ReadUnique or CleanUnique gets DataUnique. For a ReadUnique or CleanUnique answered with ``no_alloc``, the core performs its write and returns the whole line with CompAckData, and the slice writes it to memory. A ReadShared answered with ``no_alloc`` is acknowledged with a plain CompAck.
 
 The slice never sends data of a line whose owner pointer names another core until that owner's ack has arrived, so a core always receives the latest data.
+
+A request that snoops writes the new directory state after all of its acks have arrived, in a completion pass, and the EvCommit of that pass comes before the data response or RspComp. A miss writes the new line, its owner partition and its directory state in a fill pass, after the memory data has arrived and the victim's back-invalidation acks are all in. Until that EvCommit the event port still shows the victim in that way. A request that changes no field of the tag entry (a ReadShared that finds its cluster bit already set, a dropped WriteBack, an Evict from a core that is not the owner) may or may not report an EvCommit. The owner partition of a line never changes while the line stays valid.
+
+A core never requests a line that it holds, except CleanUnique for a shared copy, and never has two requests with the same ``txn_id`` outstanding in one slice. After a data response with ``no_alloc`` it answers with the kind of CompAck that the table above gives.
 
 Allocation
 ~~~~~~~~~~
 
 A line is allocated in a way of the requesting partition's way mask that is not deleted and whose line is not in use by another request. If the partition is at its maximum occupancy, only its own valid lines may be replaced. Otherwise invalid ways are taken first, then any line except lines of other partitions at or below their minimum occupancy. The partition's own pseudo-LRU tree picks among the remaining ways. A replaced line that private caches hold is first invalidated in them with SnpInvalidate, and a dirty replaced line is written to memory. Occupancy is counted per partition and slice from the allocation decision, so no partition exceeds its maximum.
 
-When a partition at its maximum has no own line in its mask in the set, the request is served with ``no_alloc``. A miss at the maximum with no own line inside the mask, but own lines elsewhere in the set (after a way-mask change), is meant to evict one of those lines in the background so that the partition moves into its new ways. That eviction is not yet built (see Features not yet served).
+A way whose line another request is using, from that request's admission until its tracker retires after the CompAck, is never chosen. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc``. A miss at the maximum with no own line inside the mask, but own lines elsewhere in the set (after a way-mask change), is meant to evict one of those lines in the background so that the partition moves into its new ways. That eviction is not yet built (see Features not yet served).
 
 Ordering
 ~~~~~~~~
@@ -304,7 +311,7 @@ A request takes effect against the line only after every earlier request to that
 The following cases arise where requests meet on one line or resource:
 
 * Two cores request one line: the first admitted is served first. The second snoops the first if needed, after the first's CompAck.
-* A snoop meets a WriteBack or Evict in flight: if the slice admitted the other request first, the core answers its snoop (with AckData for a modified line), and the WriteBack's data is later dropped because the directory no longer names the core as owner. If the WriteBack was admitted first, its data is written before the other request takes effect.
+* A snoop meets a WriteBack or Evict in flight: if the slice admitted the other request first, the core answers its snoop (with AckData for a modified line), and the WriteBack's data is later dropped because the directory no longer names the core as owner. If the WriteBack was admitted first, its data is written before the other request takes effect. The RspPull of a WriteBack is sent only after every earlier request to the line has retired, because a core that answered the pull no longer holds the data and could not give it to an earlier request's snoop.
 * An upgrade meets an invalidation: two cores share a line and both send CleanUnique. The first admitted invalidates the second. The second is then no longer named by the directory and is answered DataUnique, after the first's line is invalidated in turn.
 * A request that finds its line in a writeback entry or in a memory write that awaits its B response waits for it, or takes the data from the writeback entry. It never reads stale data from memory.
 * A full ingress buffer lowers the ready bits of the partitions at their limit only. Trackers, writeback entries, snoop and response slots that are full delay requests without any message at the ports.

@@ -148,7 +148,6 @@ module kls_llc #(
   for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
     kls_slice #(
         .Cfg         (Cfg),
-        .SliceIndex  (slice),
         .core_req_t  (core_req_t),
         .core_wdata_t(core_wdata_t),
         .core_rsp_t  (core_rsp_t),
@@ -163,7 +162,8 @@ module kls_llc #(
         .axi_b_t     (axi_b_t),
         .axi_ar_t    (axi_ar_t),
         .axi_r_t     (axi_r_t),
-        .event_t     (event_t)
+        .event_t     (event_t),
+        .part_cfg_port_t(part_cfg_t)
     ) u_slice (
         .clk_i             (clk_i),
         .rst_ni            (rst_sync_n),

@@ -60,7 +60,6 @@ package kls_pkg;
   };
 
   // Fixed geometry
-  localparam int unsigned LineBytes = 128;
   localparam int unsigned LineOffsetWidth = 7;
   localparam int unsigned BeatWidth = 256;
   localparam int unsigned BeatsPerLine = 4;

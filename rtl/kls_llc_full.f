@@ -1,0 +1,24 @@
++incdir+rtl
+-f rtl/lib/kls_lib.f
+rtl/kls_pkg.sv
+rtl/kls_core_pkg.sv
+rtl/top/kls_llc_full_pkg.sv
+rtl/kls_wdrr.sv
+rtl/kls_ingress.sv
+rtl/kls_partition.sv
+rtl/kls_dir_decide.sv
+rtl/kls_tag_arrays.sv
+rtl/kls_tag_pipe.sv
+rtl/kls_tracker.sv
+rtl/kls_core.sv
+rtl/kls_data_array.sv
+rtl/kls_line_buf.sv
+rtl/kls_wb_buffer.sv
+rtl/kls_mem_port.sv
+rtl/kls_directory.sv
+rtl/kls_rsp_out.sv
+rtl/kls_delete.sv
+rtl/kls_regs.sv
+rtl/kls_slice.sv
+rtl/kls_llc.sv
+rtl/top/kls_llc_full.sv
