@@ -18,7 +18,7 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 include syn/asap7.mk
 include tools/tools.mk
 
-.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator sim-cocotb mutants \
+.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator sim-cocotb py-test mutants \
   sim-sv-build sim-sv-verilator-build
 
 all: lint elab test
@@ -72,6 +72,9 @@ sim-sv-verilator:
 	  --Mdir $(OUTDIR)/obj -o sim > $(OUTDIR)/build.log 2>&1 \
 	  || { cat $(OUTDIR)/build.log; exit 1; }
 	@$(OUTDIR)/obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+py-test:
+	@python3 -m pytest -q -p no:cacheprovider $(FILELIST)
 
 sim-cocotb:
 	@rm -f $(OUTDIR)/results.xml

@@ -16,7 +16,12 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-TARGETS = {"sv": "sim-sv", "sv-verilator": "sim-sv-verilator", "cocotb": "sim-cocotb"}
+TARGETS = {
+    "sv": "sim-sv",
+    "sv-verilator": "sim-sv-verilator",
+    "cocotb": "sim-cocotb",
+    "pytest": "py-test",
+}
 DEFAULT_TIMEOUT = 900
 
 

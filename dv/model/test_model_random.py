@@ -1,0 +1,74 @@
+# Random legal traffic and deliberate protocol breaks
+
+import pytest
+
+from kls_model import CacheModel, Violation
+from model_bench import pattern
+from model_spec_slice import FAULTS, SpecSlice
+
+LINES = [0x010, 0x410, 0x810, 0xC10, 0x1010, 0x011, 0x411]
+MASKS = [0b00000011, 0b00001100, 0b00110000, 0b11000000]
+
+
+FULL_MASKS = [0x3, 0xC, 0x30, 0xC0, 0x300, 0xC00]
+
+
+def run(seed, steps, faults=(), max_lines=None, build="small"):
+    model = CacheModel(build, initial=pattern)
+    masks = MASKS if build == "small" else FULL_MASKS
+    bench = SpecSlice(model, seed, LINES, masks, max_lines=max_lines, faults=faults)
+    bench.run(steps)
+    drained = bench.drain()
+    return model, bench, drained
+
+
+@pytest.mark.parametrize("seed", range(12))
+def test_random_legal_traffic(seed):
+    print(f"seed {seed}: random traffic of eight cores on seven lines in two sets")
+    model, bench, drained = run(seed, 1500, max_lines={3: 2})
+    assert drained, "the emulated slice did not drain"
+    memory = lambda line: bench.memory.get(line, pattern(line))
+    holders = bench.holders
+    assert model.finish(memory=memory, holders=holders) == []
+    print(f"checks evaluated: {dict(model.stats)}")
+    for check in ("golden", "outcome", "snoop", "order", "occupancy", "directory", "memory"):
+        assert model.stats[check] > 0, check
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_random_legal_traffic_full_build(seed):
+    print(f"seed {seed}: full build, 32 cores in eight clusters on one slice")
+    model, bench, drained = run(seed, 2000, max_lines={3: 2}, build="full")
+    assert drained, "the emulated slice did not drain"
+    assert model.finish(memory=lambda line: bench.memory.get(line, pattern(line)),
+                        holders=bench.holders) == []
+    assert model.stats["snoop"] > 0 and model.stats["golden"] > 0
+
+
+EXPECTED = {
+    "early_pull": {"order", "golden"},
+    "data_before_ack": {"order"},
+    "skip_victim_snoop": {"snoop", "directory", "golden"},
+    "drop_dirty_victim": {"golden", "quiescence"},
+    "shared_for_exclusive": {"outcome"},
+    "no_cluster_bit": {"outcome"},
+    "read_behind_write": {"memory", "golden"},
+    "no_compack_wait": {"order"},
+    "victim_over_mask": {"occupancy"},
+}
+
+
+@pytest.mark.parametrize("fault", FAULTS)
+def test_protocol_break_is_flagged(fault):
+    print(f"deliberate test bug {fault} must be flagged")
+    for seed in range(40):
+        try:
+            model, bench, drained = run(seed, 1500, faults=[fault], max_lines={3: 2})
+            model.finish(memory=lambda line: bench.memory.get(line, pattern(line)),
+                         holders=bench.holders)
+        except Violation as violation:
+            print(f"seed {seed}: {violation}")
+            checks = {violation.check} | {other.check for other in violation.others}
+            assert checks & EXPECTED[fault], str(violation)
+            return
+    pytest.fail(f"{fault} was never flagged")
