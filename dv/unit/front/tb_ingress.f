@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/kls_pkg.sv
+-f rtl/lib/kls_lib.f
+rtl/kls_wdrr.sv
+rtl/kls_ingress.sv
+dv/unit/front/tb_ingress.sv

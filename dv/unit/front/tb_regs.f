@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/kls_pkg.sv
+-f rtl/lib/kls_lib.f
+rtl/kls_regs.sv
+dv/unit/front/tb_regs.sv
