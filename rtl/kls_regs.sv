@@ -1,0 +1,710 @@
+// Control and status registers
+`include "kls_types.svh"
+
+module kls_regs #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type event_t = logic
+) (
+    clk_i,
+    rst_ni,
+    apb_psel_i,
+    apb_penable_i,
+    apb_pwrite_i,
+    apb_paddr_i,
+    apb_pwdata_i,
+    apb_pstrb_i,
+    apb_pprot_i,
+    apb_pready_o,
+    apb_prdata_o,
+    apb_pslverr_o,
+    irq_o,
+    enable_o,
+    part_cfg_o,
+    init_done_i,
+    occupancy_i,
+    pool_used_i,
+    event_valid_i,
+    event_i,
+    maint_valid_o,
+    maint_cmd_o,
+    maint_ready_i,
+    maint_rsp_valid_i,
+    maint_rsp_data_i
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+
+  localparam int unsigned Slices = Cfg.slices;
+  localparam int unsigned Partitions = Cfg.partitions;
+  localparam int unsigned SliceWidth = kls_pkg::clog2_min1(Slices);
+  localparam int unsigned PartWidth = kls_pkg::part_width(Cfg);
+  localparam int unsigned SetWidth = kls_pkg::set_width(Cfg);
+  localparam int unsigned WayWidth = kls_pkg::way_width(Cfg);
+  localparam int unsigned RspDepth = 4;
+  localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
+  localparam int unsigned ErrCountWidth = 16;
+
+  // Ports
+  // They are declared in the body because their types come from the slice type macro.
+  input logic clk_i;
+  input logic rst_ni;
+  input logic apb_psel_i;
+  input logic apb_penable_i;
+  input logic apb_pwrite_i;
+  input logic [15:0] apb_paddr_i;
+  input logic [31:0] apb_pwdata_i;
+  input logic [3:0] apb_pstrb_i;
+  // Every access is served alike, whatever its protection type.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [2:0] apb_pprot_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic apb_pready_o;
+  output logic [31:0] apb_prdata_o;
+  output logic apb_pslverr_o;
+  output logic irq_o;
+  output logic enable_o;
+  output part_cfg_t part_cfg_o[Cfg.partitions];
+  input logic [Slices-1:0] init_done_i;
+  input logic [Slices-1:0][Partitions-1:0][15:0] occupancy_i;
+  input logic [Slices-1:0][Partitions-1:0][10:0] pool_used_i;
+  input logic [Slices-1:0] event_valid_i;
+  // Only the error fields and the fields that the counters decode are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input event_t [Slices-1:0] event_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic [Slices-1:0] maint_valid_o;
+  output kls_pkg::maint_cmd_t maint_cmd_o;
+  input logic [Slices-1:0] maint_ready_i;
+  input logic [Slices-1:0] maint_rsp_valid_i;
+  input logic [Slices-1:0][63:0] maint_rsp_data_i;
+
+  typedef logic [SliceWidth-1:0] slice_t;
+  typedef logic [31:0] word_t;
+  typedef logic [RspCountWidth-1:0] rsp_count_t;
+
+  // Register kinds
+  typedef enum logic [4:0] {
+    RegNone,
+    RegId,
+    RegGeometry,
+    RegAgents,
+    RegBuffers,
+    RegCtrl,
+    RegStatus,
+    RegIrqStatus,
+    RegMaintCmd,
+    RegPartWayMask,
+    RegPartLines,
+    RegPartTrackers,
+    RegPartEntries,
+    RegPartWeight,
+    RegPartQuotas,
+    RegPartStashPermit,
+    RegSliceErr,
+    RegSliceErrCount,
+    RegSliceStatus,
+    RegSliceRspLow,
+    RegSliceRspHigh,
+    RegSliceMaintStatus,
+    RegOccupancy,
+    RegPoolUsed,
+    RegHits,
+    RegMisses,
+    RegStashes
+  } reg_e;
+
+  typedef struct packed {
+    reg_e   kind;
+    part_t  part;
+    slice_t slice;
+  } decode_t;
+
+  // Counter kinds of one event
+  typedef enum logic [1:0] {
+    CountHit,
+    CountMiss,
+    CountStash
+  } count_e;
+
+  // Global offsets
+  localparam logic [15:0] AddrId = 16'h0000;
+  localparam logic [15:0] AddrGeometry = 16'h0004;
+  localparam logic [15:0] AddrAgents = 16'h0008;
+  localparam logic [15:0] AddrBuffers = 16'h000C;
+  localparam logic [15:0] AddrCtrl = 16'h0010;
+  localparam logic [15:0] AddrStatus = 16'h0014;
+  localparam logic [15:0] AddrIrqStatus = 16'h0018;
+  localparam logic [15:0] AddrMaintCmd = 16'h0020;
+
+  // Block bases and strides
+  localparam logic [15:0] PartBase = 16'h0100;
+  localparam int unsigned PartStrideBits = 5;
+  localparam int unsigned SliceStrideBits = 12;
+  localparam logic [11:0] CounterBase = 12'h100;
+
+  // Identification
+  localparam logic [15:0] BlockId = 16'h4B4C;
+  localparam logic [15:0] BlockVersion = 16'h0001;
+
+  // Field positions
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlIrqEnableBit = 1;
+  localparam int unsigned MaintSetLsb = 0;
+  localparam int unsigned MaintWayLsb = 16;
+  localparam int unsigned MaintOpLsb = 24;
+  localparam int unsigned MaintSliceLsb = 28;
+  localparam int unsigned MaintSliceWidth = 3;
+  localparam int unsigned MaintGoBit = 31;
+  localparam int unsigned ErrWayLsb = 8;
+  localparam int unsigned ErrSetLsb = 16;
+  localparam int unsigned ErrValidBit = 31;
+  localparam int unsigned RspCountLsb = 4;
+
+  if (Slices > (1 << MaintSliceWidth)) begin : gen_slice_check
+    $error("kls_regs: %0d slices do not fit the command register", Slices);
+  end
+
+  // Reset values of the partition configuration
+  localparam logic [15:0] MaxLinesReset = 16'(Cfg.sets * Cfg.ways);
+  localparam logic [5:0] ReservedTrackersReset = 6'd2;
+  localparam logic [5:0] MaxTrackersReset = 6'd40;
+  localparam logic [6:0] ReservedEntriesReset = 7'd2;
+  localparam logic [6:0] MaxEntriesReset = 7'd32;
+  localparam logic [3:0] WeightReset = 4'd1;
+  localparam logic [10:0] PoolQuotaReset = 11'(Cfg.pool_entries / Cfg.partitions);
+
+  // Control state
+  logic enable_q;
+  logic irq_enable_q;
+  logic [Slices-1:0] irq_status_q;
+  logic irq_q;
+  part_cfg_t part_cfg_q[Partitions];
+  kls_pkg::maint_cmd_t maint_cmd_q;
+  logic [MaintSliceWidth-1:0] maint_slice_q;
+  logic [Slices-1:0] maint_pending_q;
+
+  // Per-slice state for reads
+  logic [Slices-1:0] ev_error;
+  logic [Slices-1:0] err_valid;
+  kls_pkg::err_e [Slices-1:0] err_code;
+  set_t [Slices-1:0] err_set;
+  way_t [Slices-1:0] err_way;
+  logic [Slices-1:0][ErrCountWidth-1:0] err_count;
+  logic [Slices-1:0][Partitions-1:0][31:0] hits;
+  logic [Slices-1:0][Partitions-1:0][31:0] misses;
+  logic [Slices-1:0][Partitions-1:0][31:0] stashes;
+  rsp_count_t [Slices-1:0] maint_outstanding;
+
+  // APB access
+  logic ready_q;
+  logic setup;
+  logic access;
+  logic write;
+  decode_t decode;
+  logic decode_error;
+  word_t read_image;
+  decode_t decode_q;
+  logic error_q;
+  word_t rdata_q;
+  word_t strobe_mask;
+  word_t write_image;
+  word_t clear_bits;
+
+  // Maintenance responses
+  logic [Slices-1:0] rsp_pop;
+  logic [Slices-1:0] rsp_valid;
+  logic [Slices-1:0][63:0] rsp_data;
+  rsp_count_t [Slices-1:0] rsp_count;
+  logic maint_issue;
+  slice_t write_slice;
+  logic [MaintSliceWidth-1:0] write_field;
+
+  // Merge byte strobes
+  always_comb begin
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      strobe_mask[8*byte_index+:8] = {8{apb_pstrb_i[byte_index]}};
+    end
+  end
+
+  // Hold transfers off while in reset
+  // PREADY comes from a flop that reset clears, so an access begun during reset waits until the
+  // cycle after reset and is decoded again in its waited access phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign setup = apb_psel_i && (!apb_penable_i || !ready_q);
+  assign access = apb_psel_i && apb_penable_i && ready_q;
+  assign write = access && apb_pwrite_i && !error_q;
+  assign write_image = (rdata_q & ~strobe_mask) | (apb_pwdata_i & strobe_mask);
+  assign clear_bits = apb_pwdata_i & strobe_mask;
+  assign write_field = write_image[MaintSliceLsb+:MaintSliceWidth];
+  assign write_slice = slice_t'(write_field);
+
+  // Decode the address in the setup phase
+  always_comb begin
+    logic [PartStrideBits+PartWidth-1:0] part_offset;
+    logic [3:0] slice_field;
+    logic [11:0] local_offset;
+    logic [11:0] counter_offset;
+    decode = '0;
+    decode.kind = RegNone;
+    part_offset = (PartStrideBits + PartWidth)'(apb_paddr_i - PartBase);
+    slice_field = apb_paddr_i[15:SliceStrideBits] - 4'd1;
+    local_offset = apb_paddr_i[SliceStrideBits-1:0];
+    counter_offset = local_offset - CounterBase;
+    if (apb_paddr_i[1:0] != 2'b00) begin
+      decode.kind = RegNone;
+    end else if (apb_paddr_i < PartBase) begin
+      case (apb_paddr_i)
+        AddrId: decode.kind = RegId;
+        AddrGeometry: decode.kind = RegGeometry;
+        AddrAgents: decode.kind = RegAgents;
+        AddrBuffers: decode.kind = RegBuffers;
+        AddrCtrl: decode.kind = RegCtrl;
+        AddrStatus: decode.kind = RegStatus;
+        AddrIrqStatus: decode.kind = RegIrqStatus;
+        AddrMaintCmd: decode.kind = RegMaintCmd;
+        default: decode.kind = RegNone;
+      endcase
+    end else if (apb_paddr_i < PartBase + 16'(Partitions << PartStrideBits)) begin
+      decode.part = part_t'(part_offset[PartStrideBits+:PartWidth]);
+      case (part_offset[PartStrideBits-1:0])
+        5'h00:   decode.kind = RegPartWayMask;
+        5'h04:   decode.kind = RegPartLines;
+        5'h08:   decode.kind = RegPartTrackers;
+        5'h0C:   decode.kind = RegPartEntries;
+        5'h10:   decode.kind = RegPartWeight;
+        5'h14:   decode.kind = RegPartQuotas;
+        5'h18:   decode.kind = RegPartStashPermit;
+        default: decode.kind = RegNone;
+      endcase
+    end else if (apb_paddr_i[15:SliceStrideBits] != 4'd0 && 32'(slice_field) < Slices) begin
+      decode.slice = slice_t'(slice_field);
+      if (local_offset < CounterBase) begin
+        case (local_offset)
+          12'h000: decode.kind = RegSliceErr;
+          12'h004: decode.kind = RegSliceErrCount;
+          12'h008: decode.kind = RegSliceStatus;
+          12'h010: decode.kind = RegSliceRspLow;
+          12'h014: decode.kind = RegSliceRspHigh;
+          12'h018: decode.kind = RegSliceMaintStatus;
+          default: decode.kind = RegNone;
+        endcase
+      end else if (counter_offset < 12'(Partitions << PartStrideBits)) begin
+        decode.part = part_t'(counter_offset[PartStrideBits+:PartWidth]);
+        case (counter_offset[PartStrideBits-1:0])
+          5'h00:   decode.kind = RegOccupancy;
+          5'h04:   decode.kind = RegPoolUsed;
+          5'h08:   decode.kind = RegHits;
+          5'h0C:   decode.kind = RegMisses;
+          5'h10:   decode.kind = RegStashes;
+          default: decode.kind = RegNone;
+        endcase
+      end
+    end
+  end
+
+  // Refuse unmapped addresses and maintenance writes that cannot be taken
+  // A command register write is refused while a command waits, and a go is refused unless the
+  // slice can hold every response to its commands.
+  always_comb begin
+    slice_t go_slice;
+    logic [MaintSliceWidth-1:0] go_slice_field;
+    go_slice_field = apb_pwdata_i[MaintSliceLsb+:MaintSliceWidth];
+    go_slice = slice_t'(go_slice_field);
+    decode_error = (decode.kind == RegNone);
+    if (decode.kind == RegMaintCmd && apb_pwrite_i) begin
+      if (maint_pending_q != '0) begin
+        decode_error = 1'b1;
+      end else if (apb_pstrb_i[3] && apb_pwdata_i[MaintGoBit]) begin
+        if (32'(go_slice_field) >= Slices) begin
+          decode_error = 1'b1;
+        end else if (32'(maint_outstanding[go_slice]) + 32'(rsp_count[go_slice]) >= RspDepth) begin
+          decode_error = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Build the read value of the decoded register
+  always_comb begin
+    read_image = '0;
+    case (decode.kind)
+      RegId: read_image = {BlockId, BlockVersion};
+      RegGeometry: read_image = {16'(Cfg.sets), 8'(Cfg.ways), 8'(Cfg.slices)};
+      RegAgents:
+      read_image = {8'(Cfg.trackers), 8'(Cfg.partitions), 8'(Cfg.cluster_cores), 8'(Cfg.cores)};
+      RegBuffers: read_image = {8'(Cfg.wb_entries), 8'(Cfg.ingress_entries), 16'(Cfg.pool_entries)};
+      RegCtrl: begin
+        read_image[CtrlEnableBit] = enable_q;
+        read_image[CtrlIrqEnableBit] = irq_enable_q;
+      end
+      RegStatus: read_image[Slices-1:0] = init_done_i;
+      RegIrqStatus: read_image[Slices-1:0] = irq_status_q;
+      RegMaintCmd: begin
+        read_image[MaintSetLsb+:10] = maint_cmd_q.set;
+        read_image[MaintWayLsb+:4] = maint_cmd_q.way;
+        read_image[MaintOpLsb+:2] = maint_cmd_q.op;
+        read_image[MaintSliceLsb+:MaintSliceWidth] = maint_slice_q;
+        read_image[MaintGoBit] = (maint_pending_q != '0);
+      end
+      RegPartWayMask: read_image[Cfg.ways-1:0] = part_cfg_q[decode.part].way_mask;
+      RegPartLines:
+      read_image = {part_cfg_q[decode.part].max_lines, part_cfg_q[decode.part].min_lines};
+      RegPartTrackers: begin
+        read_image[5:0]  = part_cfg_q[decode.part].reserved_trackers;
+        read_image[13:8] = part_cfg_q[decode.part].max_trackers;
+      end
+      RegPartEntries: begin
+        read_image[6:0]  = part_cfg_q[decode.part].reserved_entries;
+        read_image[14:8] = part_cfg_q[decode.part].max_entries;
+      end
+      RegPartWeight: read_image[3:0] = part_cfg_q[decode.part].weight;
+      RegPartQuotas: begin
+        read_image[10:0]  = part_cfg_q[decode.part].pool_quota;
+        read_image[20:16] = part_cfg_q[decode.part].stash_quota;
+      end
+      RegPartStashPermit: read_image[Partitions-1:0] = part_cfg_q[decode.part].stash_permit;
+      RegSliceErr: begin
+        read_image[3:0] = err_code[decode.slice];
+        read_image[ErrWayLsb+:WayWidth] = err_way[decode.slice];
+        read_image[ErrSetLsb+:SetWidth] = err_set[decode.slice];
+        read_image[ErrValidBit] = err_valid[decode.slice];
+      end
+      RegSliceErrCount: read_image[ErrCountWidth-1:0] = err_count[decode.slice];
+      RegSliceStatus: read_image[0] = init_done_i[decode.slice];
+      RegSliceRspLow: if (rsp_valid[decode.slice]) read_image = rsp_data[decode.slice][31:0];
+      RegSliceRspHigh: if (rsp_valid[decode.slice]) read_image = rsp_data[decode.slice][63:32];
+      RegSliceMaintStatus: begin
+        read_image[0] = rsp_valid[decode.slice];
+        read_image[RspCountLsb+:RspCountWidth] = rsp_count[decode.slice];
+      end
+      RegOccupancy: read_image[15:0] = occupancy_i[decode.slice][decode.part];
+      RegPoolUsed: read_image[10:0] = pool_used_i[decode.slice][decode.part];
+      RegHits: read_image = hits[decode.slice][decode.part];
+      RegMisses: read_image = misses[decode.slice][decode.part];
+      RegStashes: read_image = stashes[decode.slice][decode.part];
+      default: read_image = '0;
+    endcase
+  end
+
+  // Capture the decode for the access phase
+  // Read data and errors are registered in the setup phase, so the read path never reaches the
+  // APB outputs combinationally.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_q <= '0;
+      error_q  <= 1'b0;
+      rdata_q  <= '0;
+    end else if (setup) begin
+      decode_q <= decode;
+      error_q  <= decode_error;
+      rdata_q  <= read_image;
+    end
+  end
+
+  assign apb_pready_o = ready_q;
+  assign apb_prdata_o = rdata_q;
+  assign apb_pslverr_o = access && error_q;
+
+  // Write control and configuration
+  assign maint_issue = write && decode_q.kind == RegMaintCmd && apb_pstrb_i[3] &&
+      apb_pwdata_i[MaintGoBit];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      irq_enable_q <= 1'b0;
+      maint_cmd_q <= '0;
+      maint_slice_q <= '0;
+      maint_pending_q <= '0;
+      for (int part = 0; part < Partitions; part++) begin
+        part_cfg_q[part].way_mask <= '1;
+        part_cfg_q[part].min_lines <= '0;
+        part_cfg_q[part].max_lines <= MaxLinesReset;
+        part_cfg_q[part].reserved_trackers <= ReservedTrackersReset;
+        part_cfg_q[part].max_trackers <= MaxTrackersReset;
+        part_cfg_q[part].reserved_entries <= ReservedEntriesReset;
+        part_cfg_q[part].max_entries <= MaxEntriesReset;
+        part_cfg_q[part].weight <= WeightReset;
+        part_cfg_q[part].pool_quota <= PoolQuotaReset;
+        part_cfg_q[part].stash_quota <= '0;
+        part_cfg_q[part].stash_permit <= part_vec_t'(1) << part;
+      end
+    end else begin
+      maint_pending_q <= maint_pending_q & ~maint_ready_i;
+      if (write) begin
+        case (decode_q.kind)
+          RegCtrl: begin
+            enable_q <= write_image[CtrlEnableBit];
+            irq_enable_q <= write_image[CtrlIrqEnableBit];
+          end
+          RegMaintCmd: begin
+            maint_cmd_q.set <= write_image[MaintSetLsb+:10];
+            maint_cmd_q.way <= write_image[MaintWayLsb+:4];
+            maint_cmd_q.op  <= kls_pkg::maint_op_e'(write_image[MaintOpLsb+:2]);
+            maint_slice_q   <= write_field;
+            if (maint_issue) begin
+              maint_pending_q[write_slice] <= 1'b1;
+            end
+          end
+          RegPartWayMask: part_cfg_q[decode_q.part].way_mask <= write_image[Cfg.ways-1:0];
+          RegPartLines: begin
+            part_cfg_q[decode_q.part].min_lines <= write_image[15:0];
+            part_cfg_q[decode_q.part].max_lines <= write_image[31:16];
+          end
+          RegPartTrackers: begin
+            part_cfg_q[decode_q.part].reserved_trackers <= write_image[5:0];
+            part_cfg_q[decode_q.part].max_trackers <= write_image[13:8];
+          end
+          RegPartEntries: begin
+            part_cfg_q[decode_q.part].reserved_entries <= write_image[6:0];
+            part_cfg_q[decode_q.part].max_entries <= write_image[14:8];
+          end
+          RegPartWeight: part_cfg_q[decode_q.part].weight <= write_image[3:0];
+          RegPartQuotas: begin
+            part_cfg_q[decode_q.part].pool_quota  <= write_image[10:0];
+            part_cfg_q[decode_q.part].stash_quota <= write_image[20:16];
+          end
+          RegPartStashPermit: part_cfg_q[decode_q.part].stash_permit <= write_image[Partitions-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Per-slice logs, counters and responses
+  for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
+    logic                                    commit;
+    logic                                    core_read;
+    logic                                    clear_log;
+    logic                                    keep_log;
+    logic                                    ev_error_q;
+    kls_pkg::err_e                           ev_code_q;
+    set_t                                    ev_set_q;
+    way_t                                    ev_way_q;
+    logic                                    ev_count_q;
+    count_e                                  ev_kind_q;
+    part_t                                   ev_part_q;
+    logic                                    err_valid_q;
+    kls_pkg::err_e                           err_code_q;
+    set_t                                    err_set_q;
+    way_t                                    err_way_q;
+    logic          [ErrCountWidth-1:0]       err_count_q;
+    logic          [   Partitions-1:0][31:0] hits_q;
+    logic          [   Partitions-1:0][31:0] misses_q;
+    logic          [   Partitions-1:0][31:0] stashes_q;
+    rsp_count_t                              outstanding_q;
+    logic                                    rsp_push_ready;
+    logic                                    rsp_full;
+    logic                                    rsp_empty;
+
+    // Classify the event
+    // An error can ride on any event. Hits and misses are counted for core reads in the
+    // requesting partition, and stashes in the partition that owns the stashed line.
+    assign commit = event_valid_i[slice] && (event_i[slice].kind == kls_pkg::EvCommit);
+    assign core_read = (event_i[slice].opcode == kls_pkg::ReqReadShared) ||
+        (event_i[slice].opcode == kls_pkg::ReqReadUnique) ||
+        (event_i[slice].opcode == kls_pkg::ReqCleanUnique);
+
+    // Register the event
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ev_error_q <= 1'b0;
+        ev_code_q  <= kls_pkg::ErrNone;
+        ev_set_q   <= '0;
+        ev_way_q   <= '0;
+        ev_count_q <= 1'b0;
+        ev_kind_q  <= CountHit;
+        ev_part_q  <= '0;
+      end else begin
+        ev_error_q <= event_valid_i[slice] && (event_i[slice].err != kls_pkg::ErrNone);
+        ev_code_q  <= event_i[slice].err;
+        ev_set_q   <= event_i[slice].err_set;
+        ev_way_q   <= event_i[slice].err_way;
+        ev_count_q <= 1'b0;
+        ev_kind_q  <= CountHit;
+        ev_part_q  <= event_i[slice].req_part;
+        if (commit && core_read && event_i[slice].hit) begin
+          ev_count_q <= 1'b1;
+        end else if (commit && core_read && event_i[slice].alloc) begin
+          ev_count_q <= 1'b1;
+          ev_kind_q  <= CountMiss;
+        end else if (commit && (event_i[slice].opcode == kls_pkg::ReqIoWrite) && event_i[slice].line_valid &&
+                     event_i[slice].line_stash) begin
+          ev_count_q <= 1'b1;
+          ev_kind_q  <= CountStash;
+          ev_part_q  <= event_i[slice].line_part;
+        end
+      end
+    end
+
+    // Keep the first error and count them all
+    // Clearing the log in the cycle of a new error leaves that error as the first one.
+    assign clear_log = write && decode_q.kind == RegSliceErr && decode_q.slice == slice_t'(slice) &&
+        clear_bits[ErrValidBit];
+    assign keep_log = err_valid_q && !clear_log;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        err_valid_q <= 1'b0;
+        err_code_q  <= kls_pkg::ErrNone;
+        err_set_q   <= '0;
+        err_way_q   <= '0;
+        err_count_q <= '0;
+      end else begin
+        if (clear_log) begin
+          err_valid_q <= 1'b0;
+          err_code_q  <= kls_pkg::ErrNone;
+          err_set_q   <= '0;
+          err_way_q   <= '0;
+          err_count_q <= '0;
+        end
+        if (ev_error_q) begin
+          if (!keep_log) begin
+            err_valid_q <= 1'b1;
+            err_code_q  <= ev_code_q;
+            err_set_q   <= ev_set_q;
+            err_way_q   <= ev_way_q;
+          end
+          if (clear_log) begin
+            err_count_q <= ErrCountWidth'(1);
+          end else if (err_count_q != '1) begin
+            err_count_q <= err_count_q + 1'b1;
+          end
+        end
+      end
+    end
+
+    // Count hits, misses and stashes
+    // A software write to a counter wins over an event in the same cycle.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hits_q <= '0;
+        misses_q <= '0;
+        stashes_q <= '0;
+      end else begin
+        if (ev_count_q) begin
+          case (ev_kind_q)
+            CountHit:  hits_q[ev_part_q] <= hits_q[ev_part_q] + 1'b1;
+            CountMiss: misses_q[ev_part_q] <= misses_q[ev_part_q] + 1'b1;
+            default:   stashes_q[ev_part_q] <= stashes_q[ev_part_q] + 1'b1;
+          endcase
+        end
+        if (write && decode_q.slice == slice_t'(slice)) begin
+          case (decode_q.kind)
+            RegHits: hits_q[decode_q.part] <= write_image;
+            RegMisses: misses_q[decode_q.part] <= write_image;
+            RegStashes: stashes_q[decode_q.part] <= write_image;
+            default: ;
+          endcase
+        end
+      end
+    end
+
+    // Queue maintenance responses
+    assign rsp_pop[slice] = write && decode_q.kind == RegSliceMaintStatus &&
+        decode_q.slice == slice_t'(slice) && clear_bits[0] && rsp_valid[slice];
+
+    kls_fifo #(
+        .T    (logic [63:0]),
+        .Depth(RspDepth)
+    ) u_rsp (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(maint_rsp_valid_i[slice]),
+        .push_ready_o(rsp_push_ready),
+        .push_data_i (maint_rsp_data_i[slice]),
+        .pop_valid_o (rsp_valid[slice]),
+        .pop_ready_i (rsp_pop[slice]),
+        .pop_data_o  (rsp_data[slice]),
+        .full_o      (rsp_full),
+        .empty_o     (rsp_empty),
+        .count_o     (rsp_count[slice])
+    );
+
+    // Count commands that the slice holds
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding_q <= '0;
+      end else begin
+        outstanding_q <= outstanding_q + rsp_count_t'(maint_pending_q[slice] && maint_ready_i[slice]) -
+            rsp_count_t'(maint_rsp_valid_i[slice]);
+      end
+    end
+
+    // Collect the slice state for reads
+    assign ev_error[slice] = ev_error_q;
+    assign err_valid[slice] = err_valid_q;
+    assign err_code[slice] = err_code_q;
+    assign err_set[slice] = err_set_q;
+    assign err_way[slice] = err_way_q;
+    assign err_count[slice] = err_count_q;
+    assign hits[slice] = hits_q;
+    assign misses[slice] = misses_q;
+    assign stashes[slice] = stashes_q;
+    assign maint_outstanding[slice] = outstanding_q;
+
+`ifndef SYNTHESIS
+    assert property (@(posedge clk_i) disable iff (!rst_ni) maint_rsp_valid_i[slice] |-> rsp_push_ready)
+    else $error("kls_regs: maintenance response of slice %0d lost", slice);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     maint_rsp_valid_i[slice] |-> outstanding_q != '0)
+    else $error("kls_regs: maintenance response of slice %0d with no command", slice);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(outstanding_q) + 32'(rsp_count[slice]) <= RspDepth)
+    else $error("kls_regs: slice %0d holds more commands than responses fit", slice);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_full |-> !rsp_empty)
+    else $error("kls_regs: response queue of slice %0d both full and empty", slice);
+`endif
+  end
+
+  // Raise and clear interrupt causes, new causes first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else if (write && decode_q.kind == RegIrqStatus) begin
+      irq_status_q <= (irq_status_q & ~clear_bits[Slices-1:0]) | ev_error;
+    end else begin
+      irq_status_q <= irq_status_q | ev_error;
+    end
+  end
+
+  // Raise the interrupt
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= irq_enable_q && (irq_status_q != '0);
+    end
+  end
+
+  assign irq_o = irq_q;
+  assign enable_o = enable_q;
+  assign part_cfg_o = part_cfg_q;
+  assign maint_valid_o = maint_pending_q;
+  assign maint_cmd_o = maint_cmd_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(maint_pending_q))
+  else $error("kls_regs: more than one maintenance command waiting");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(apb_psel_i))
+  else $error("kls_regs: APB access phase without a setup phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(ready_q) |-> apb_pready_o)
+  else $error("kls_regs: wait state after the first cycle out of reset");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $stable(
+      apb_paddr_i
+  ) && $stable(
+      apb_pwrite_i
+  ))
+  else $error("kls_regs: APB address or direction changed in the access phase");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({apb_psel_i, apb_penable_i}))
+  else $error("kls_regs: unknown APB handshake");
+`endif
+
+endmodule
