@@ -34,15 +34,15 @@ module kls_data_array #(
     $error("kls_data_array: %0d ways do not pack into {set, way} rows", Cfg.ways);
   end
 
-  line_t                                               wdata;
-  logic                 [Banks-1:0][BankWidth-1:0]     bank_wdata;
-  logic                 [Banks-1:0][BankWidth-1:0]     bank_rdata;
-  logic                 [Banks-1:0][    Words-1:0]     single_error;
-  logic                 [Banks-1:0][    Words-1:0]     double_error;
-  logic                 [Banks-1:0][    Words-1:0][CheckWidth-1:0] syndrome;
-  line_t                                               rdata;
-  logic                                                read_q;
-  row_t                                                row_q;
+  line_t                                            wdata;
+  logic  [Banks-1:0][BankWidth-1:0]                 bank_wdata;
+  logic  [Banks-1:0][BankWidth-1:0]                 bank_rdata;
+  logic  [Banks-1:0][    Words-1:0]                 single_error;
+  logic  [Banks-1:0][    Words-1:0]                 double_error;
+  logic  [Banks-1:0][    Words-1:0][CheckWidth-1:0] syndrome;
+  line_t                                            rdata;
+  logic                                             read_q;
+  row_t                                             row_q;
 
   assign wdata = wdata_i;
 
@@ -68,7 +68,7 @@ module kls_data_array #(
       assign bank_wdata[bank][word*CodeWidth+:CodeWidth] = {write_check, write_word};
 
       // Correct the word on its way out
-      assign read_word  = bank_rdata[bank][word*CodeWidth+:WordWidth];
+      assign read_word = bank_rdata[bank][word*CodeWidth+:WordWidth];
       assign read_check = bank_rdata[bank][word*CodeWidth+WordWidth+:CheckWidth];
 
       kls_secded_dec #(

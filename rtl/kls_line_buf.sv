@@ -43,29 +43,30 @@ module kls_line_buf #(
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned TrackerSlots = 1 << TrackerWidth;
   localparam int unsigned Beats = kls_pkg::BeatsPerLine;
 
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
   typedef logic [Beats-1:0][kls_pkg::BeatWidth-1:0] beats_t;
 
   // Staged writes
-  logic                               rbeat_valid_q;
-  trk_t                               rbeat_trk_q;
-  beat_index_t                        rbeat_index_q;
-  beat_t                              rbeat_data_q;
-  logic                               rbeat_poison_q;
-  logic                               wdata_valid_q;
-  trk_t                               wdata_trk_q;
-  beats_t                             wdata_q;
-  poison_t                            wpoison_q;
-  logic                               ack_valid_q;
-  trk_t                               ack_trk_q;
-  beats_t                             ack_data_q;
-  poison_t                            ack_poison_q;
+  logic                                                          rbeat_valid_q;
+  trk_t                                                          rbeat_trk_q;
+  beat_index_t                                                   rbeat_index_q;
+  beat_t                                                         rbeat_data_q;
+  logic                                                          rbeat_poison_q;
+  logic                                                          wdata_valid_q;
+  trk_t                                                          wdata_trk_q;
+  beats_t                                                        wdata_q;
+  poison_t                                                       wpoison_q;
+  logic                                                          ack_valid_q;
+  trk_t                                                          ack_trk_q;
+  beats_t                                                        ack_data_q;
+  poison_t                                                       ack_poison_q;
 
   // Buffers
-  logic    [Trackers-1:0][Beats-1:0][kls_pkg::BeatWidth-1:0] data_q;
-  logic    [Trackers-1:0][Beats-1:0]                         poison_q;
+  logic        [Trackers-1:0][Beats-1:0][kls_pkg::BeatWidth-1:0] data_q;
+  logic        [Trackers-1:0][Beats-1:0]                         poison_q;
 
   // Stage each source for one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -120,25 +121,42 @@ module kls_line_buf #(
   end
 
   // Read ports
-  assign pipe_data_o   = data_q[pipe_trk_i];
-  assign pipe_poison_o = poison_q[pipe_trk_i];
-  assign out_data_o    = data_q[out_trk_i];
-  assign out_poison_o  = poison_q[out_trk_i];
-  assign wb_data_o     = data_q[wb_trk_i];
-  assign wb_poison_o   = poison_q[wb_trk_i];
+  // The read view is padded to a power of two with zeros, so an index past the last tracker
+  // reads a defined value in every tool.
+  logic [TrackerSlots-1:0][Beats-1:0][kls_pkg::BeatWidth-1:0] data_view;
+  logic [TrackerSlots-1:0][Beats-1:0]                         poison_view;
+
+  for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_view
+    if (slot < Trackers) begin : gen_used
+      assign data_view[slot]   = data_q[slot];
+      assign poison_view[slot] = poison_q[slot];
+    end else begin : gen_padding
+      assign data_view[slot]   = '0;
+      assign poison_view[slot] = '0;
+    end
+  end
+
+  assign pipe_data_o   = data_view[pipe_trk_i];
+  assign pipe_poison_o = poison_view[pipe_trk_i];
+  assign out_data_o    = data_view[out_trk_i];
+  assign out_poison_o  = poison_view[out_trk_i];
+  assign wb_data_o     = data_view[wb_trk_i];
+  assign wb_poison_o   = poison_view[wb_trk_i];
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !$isunknown({rbeat_valid_i, wdata_valid_i, ack_valid_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {rbeat_valid_i, wdata_valid_i, ack_valid_i}
+  ))
   else $error("kls_line_buf: unknown write valid");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rbeat_valid_i |-> 32'(rbeat_trk_i) < Trackers && !$isunknown(rbeat_index_i))
+                   rbeat_valid_i |-> 32'(rbeat_trk_i) < Trackers && !$isunknown(
+      rbeat_index_i
+  ))
   else $error("kls_line_buf: memory beat for tracker %0d", rbeat_trk_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    wdata_valid_i |-> 32'(wdata_trk_i) < Trackers)
   else $error("kls_line_buf: write data for tracker %0d", wdata_trk_i);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ack_valid_i |-> 32'(ack_trk_i) < Trackers)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack_valid_i |-> 32'(ack_trk_i) < Trackers)
   else $error("kls_line_buf: ack data for tracker %0d", ack_trk_i);
 `endif
 

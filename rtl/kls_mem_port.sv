@@ -98,6 +98,7 @@ module kls_mem_port #(
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned TrackerSlots = 1 << TrackerWidth;
   localparam int unsigned Pending = Cfg.pending_writes;
   localparam int unsigned Entries = Cfg.wb_entries;
   localparam int unsigned Beats = kls_pkg::BeatsPerLine;
@@ -119,78 +120,82 @@ module kls_mem_port #(
 
   if (Pending > (1 << kls_pkg::AxiIdWidth) || Trackers > (1 << kls_pkg::AxiIdWidth))
   begin : gen_id_check
-    $error("kls_mem_port: %0d pending writes or %0d trackers do not fit the AXI ID", Pending,
-           Trackers);
+    $error(
+        "kls_mem_port: %0d pending writes or %0d trackers do not fit the AXI ID", Pending, Trackers
+    );
   end
 
   // Writeback buffer
-  logic                           issue_valid;
-  wb_idx_t                        issue_idx;
-  line_addr_t                     issue_addr;
-  logic                           issue_ready;
-  wb_idx_t                        beat_entry;
-  beat_index_t                    beat_index;
-  beat_t                          beat_data;
-  logic                           beat_poison;
-  logic                           write_done;
-  wb_idx_t                        write_done_idx;
+  logic        issue_valid;
+  wb_idx_t     issue_idx;
+  line_addr_t  issue_addr;
+  logic        issue_ready;
+  wb_idx_t     beat_entry;
+  beat_index_t beat_index;
+  beat_t       beat_data;
+  logic        beat_poison;
+  logic        write_done;
+  wb_idx_t     write_done_idx;
+  logic        issue_cand_valid_q;
+  wb_idx_t     issue_cand_idx_q;
+  line_addr_t  issue_cand_addr_q;
 
   kls_wb_buffer #(
       .Cfg(Cfg)
   ) u_wb_buffer (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .avail_evict_o(wb_avail_evict_o),
-      .avail_other_o(wb_avail_other_o),
-      .alloc_valid_i(wb_alloc_valid_i),
-      .alloc_evict_i(wb_alloc_evict_i),
-      .alloc_addr_i (wb_alloc_addr_i),
-      .alloc_idx_o  (wb_alloc_idx_o),
-      .fill_valid_i (wb_fill_valid_i),
-      .fill_idx_i   (wb_fill_idx_i),
-      .fill_data_i  (wb_fill_data_i),
-      .fill_poison_i(wb_fill_poison_i),
-      .lb_valid_i   (wb_lb_valid_i),
-      .lb_idx_i     (wb_lb_idx_i),
-      .lb_trk_i     (wb_lb_trk_i),
-      .lb_trk_o     (lb_trk_o),
-      .lb_data_i    (lb_data_i),
-      .lb_poison_i  (lb_poison_i),
-      .ack_valid_i  (wb_ack_valid_i),
-      .ack_idx_i    (wb_ack_idx_i),
-      .ack_data_i   (wb_ack_data_i),
-      .ack_poison_i (wb_ack_poison_i),
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .avail_evict_o (wb_avail_evict_o),
+      .avail_other_o (wb_avail_other_o),
+      .alloc_valid_i (wb_alloc_valid_i),
+      .alloc_evict_i (wb_alloc_evict_i),
+      .alloc_addr_i  (wb_alloc_addr_i),
+      .alloc_idx_o   (wb_alloc_idx_o),
+      .fill_valid_i  (wb_fill_valid_i),
+      .fill_idx_i    (wb_fill_idx_i),
+      .fill_data_i   (wb_fill_data_i),
+      .fill_poison_i (wb_fill_poison_i),
+      .lb_valid_i    (wb_lb_valid_i),
+      .lb_idx_i      (wb_lb_idx_i),
+      .lb_trk_i      (wb_lb_trk_i),
+      .lb_trk_o      (lb_trk_o),
+      .lb_data_i     (lb_data_i),
+      .lb_poison_i   (lb_poison_i),
+      .ack_valid_i   (wb_ack_valid_i),
+      .ack_idx_i     (wb_ack_idx_i),
+      .ack_data_i    (wb_ack_data_i),
+      .ack_poison_i  (wb_ack_poison_i),
       .commit_valid_i(wb_commit_valid_i),
-      .commit_idx_i (wb_commit_idx_i),
+      .commit_idx_i  (wb_commit_idx_i),
       .commit_write_i(wb_commit_write_i),
-      .freed_o      (wb_freed_o),
-      .cmp_addr_i   (cmp_addr_i),
-      .cmp_hit_o    (cmp_wb_hit_o),
-      .cmp_idx_o    (cmp_wb_idx_o),
-      .rd_idx_i     (wb_rd_idx_i),
-      .rd_data_o    (wb_rd_data_o),
-      .rd_poison_o  (wb_rd_poison_o),
-      .issue_valid_o(issue_valid),
-      .issue_idx_o  (issue_idx),
-      .issue_addr_o (issue_addr),
-      .issue_ready_i(issue_ready),
-      .beat_idx_i   (beat_entry),
-      .beat_index_i (beat_index),
-      .beat_data_o  (beat_data),
-      .beat_poison_o(beat_poison),
-      .done_valid_i (write_done),
-      .done_idx_i   (write_done_idx)
+      .freed_o       (wb_freed_o),
+      .cmp_addr_i    (cmp_addr_i),
+      .cmp_hit_o     (cmp_wb_hit_o),
+      .cmp_idx_o     (cmp_wb_idx_o),
+      .rd_idx_i      (wb_rd_idx_i),
+      .rd_data_o     (wb_rd_data_o),
+      .rd_poison_o   (wb_rd_poison_o),
+      .issue_valid_o (issue_valid),
+      .issue_idx_o   (issue_idx),
+      .issue_addr_o  (issue_addr),
+      .issue_ready_i (issue_ready),
+      .beat_idx_i    (beat_entry),
+      .beat_index_i  (beat_index),
+      .beat_data_o   (beat_data),
+      .beat_poison_o (beat_poison),
+      .done_valid_i  (write_done),
+      .done_idx_i    (write_done_idx)
   );
 
   // Pending-write table
-  pw_vec_t                        pending_q;
-  line_addr_t [Pending-1:0]       pending_addr_q;
-  pw_vec_t                        head_match;
-  logic                           head_blocked;
-  logic                           pending_full;
-  pw_idx_t                        pending_free;
-  logic                           b_fire;
-  logic                           aw_load;
+  pw_vec_t                  pending_q;
+  line_addr_t [Pending-1:0] pending_addr_q;
+  pw_vec_t                  head_match;
+  logic                     head_blocked;
+  logic                     pending_full;
+  pw_idx_t                  pending_free;
+  logic                     b_fire;
+  logic                     aw_load;
 
   always_comb begin
     pending_free = '0;
@@ -201,7 +206,7 @@ module kls_mem_port #(
     end
     for (int unsigned index = 0; index < Pending; index++) begin
       cmp_pw_vec_o[index] = pending_q[index] && (pending_addr_q[index] == cmp_addr_i);
-      head_match[index]   = pending_q[index] && (pending_addr_q[index] == issue_addr);
+      head_match[index]   = pending_q[index] && (pending_addr_q[index] == issue_cand_addr_q);
     end
   end
 
@@ -222,21 +227,40 @@ module kls_mem_port #(
     end
   end
 
+  // Park the candidate address in the free slot
+  // The slot only counts once its valid bit is set, so the write needs no issue handshake. With
+  // the table full there is no free slot and the write must stay off.
   always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      pending_addr_q[pending_free] <= issue_addr;
+    if (!pending_full) begin
+      pending_addr_q[pending_free] <= issue_cand_addr_q;
     end
   end
 
   // Issue write addresses
-  // A committed line whose earlier write still waits for B stays at the head, so one line
-  // never has two writes in flight.
+  // The oldest committed write waits in a candidate register, so its hazard check starts from a
+  // flop. A line whose earlier write still waits for B stays there, so one line never has two
+  // writes in flight.
   logic    aw_valid_q;
   axi_aw_t aw_q;
 
-  assign aw_load = issue_valid && !pending_full && !head_blocked &&
+  assign aw_load = issue_cand_valid_q && !pending_full && !head_blocked &&
       (!aw_valid_q || axi_aw_ready_i);
-  assign issue_ready = aw_load;
+  assign issue_ready = issue_valid && (!issue_cand_valid_q || aw_load);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_cand_valid_q <= 1'b0;
+    end else if (!issue_cand_valid_q || aw_load) begin
+      issue_cand_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_ready) begin
+      issue_cand_idx_q  <= issue_idx;
+      issue_cand_addr_q <= issue_addr;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -250,7 +274,7 @@ module kls_mem_port #(
     if (aw_load) begin
       aw_q       <= '0;
       aw_q.id    <= kls_pkg::AxiIdWidth'(pending_free);
-      aw_q.addr  <= {issue_addr, kls_pkg::LineOffsetWidth'(0)};
+      aw_q.addr  <= {issue_cand_addr_q, kls_pkg::LineOffsetWidth'(0)};
       aw_q.len   <= BurstLen;
       aw_q.size  <= BurstSize;
       aw_q.burst <= BurstIncr;
@@ -282,7 +306,7 @@ module kls_mem_port #(
       .rst_ni      (rst_ni),
       .push_valid_i(aw_load),
       .push_ready_o(w_queue_ready),
-      .push_data_i (issue_idx),
+      .push_data_i (issue_cand_idx_q),
       .pop_valid_o (w_queue_valid),
       .pop_ready_i (w_last_load),
       .pop_data_o  (w_queue_head),
@@ -352,16 +376,16 @@ module kls_mem_port #(
   assign pw_done_idx_o   = pw_done_idx_q;
 
   // Queue read requests
-  read_req_t read_push;
-  read_req_t read_head;
-  logic      read_ready;
-  logic      read_valid;
-  logic      read_full;
-  logic      read_empty;
-  logic [$clog2(Trackers+1)-1:0] read_count;
-  logic      ar_load;
-  logic      ar_valid_q;
-  axi_ar_t   ar_q;
+  read_req_t                          read_push;
+  read_req_t                          read_head;
+  logic                               read_ready;
+  logic                               read_valid;
+  logic                               read_full;
+  logic                               read_empty;
+  logic      [$clog2(Trackers+1)-1:0] read_count;
+  logic                               ar_load;
+  logic                               ar_valid_q;
+  axi_ar_t                            ar_q;
 
   assign read_push.tracker = mem_rd_trk_i;
   assign read_push.addr    = mem_rd_addr_i;
@@ -410,22 +434,35 @@ module kls_mem_port #(
 
   // Count read beats per tracker
   // Bursts of different IDs may interleave, so each tracker keeps its own beat count.
-  logic        [Trackers-1:0][BeatIndexWidth-1:0] r_beat_q;
-  trk_vec_t                                       r_error_q;
-  trk_t                                           r_trk;
-  beat_index_t                                    r_beat;
-  logic                                           r_fire;
-  logic                                           r_beat_error;
-  logic                                           r_done;
-  logic                                           r_done_error;
+  logic        [    Trackers-1:0][BeatIndexWidth-1:0] r_beat_q;
+  trk_vec_t                                           r_error_q;
+  logic        [TrackerSlots-1:0][BeatIndexWidth-1:0] r_beat_view;
+  logic        [TrackerSlots-1:0]                     r_error_view;
+  trk_t                                               r_trk;
+  beat_index_t                                        r_beat;
+  logic                                               r_fire;
+  logic                                               r_beat_error;
+  logic                                               r_done;
+  logic                                               r_done_error;
 
   assign axi_r_ready_o = 1'b1;
   assign r_fire = axi_r_valid_i;
   assign r_trk = trk_t'(axi_r_i.id);
-  assign r_beat = r_beat_q[r_trk];
+  // Pad the per-tracker state to a power of two so a stray ID reads zero
+  for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_read_view
+    if (slot < Trackers) begin : gen_used
+      assign r_beat_view[slot]  = r_beat_q[slot];
+      assign r_error_view[slot] = r_error_q[slot];
+    end else begin : gen_padding
+      assign r_beat_view[slot]  = '0;
+      assign r_error_view[slot] = 1'b0;
+    end
+  end
+
+  assign r_beat = r_beat_view[r_trk];
   assign r_beat_error = (axi_r_i.resp != RespOkay);
   assign r_done = r_fire && axi_r_i.last;
-  assign r_done_error = r_error_q[r_trk] || r_beat_error;
+  assign r_done_error = r_error_view[r_trk] || r_beat_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -556,24 +593,33 @@ module kls_mem_port #(
 
   // AXI handshakes
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(axi_aw_o))
+                   axi_aw_valid_o && !axi_aw_ready_i |=> axi_aw_valid_o && $stable(
+      axi_aw_o
+  ))
   else $error("kls_mem_port: AW dropped or changed before ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(axi_w_o))
+                   axi_w_valid_o && !axi_w_ready_i |=> axi_w_valid_o && $stable(
+      axi_w_o
+  ))
   else $error("kls_mem_port: W dropped or changed before ready");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(axi_ar_o))
+                   axi_ar_valid_o && !axi_ar_ready_i |=> axi_ar_valid_o && $stable(
+      axi_ar_o
+  ))
   else $error("kls_mem_port: AR dropped or changed before ready");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !$isunknown({axi_aw_ready_i, axi_w_ready_i, axi_b_valid_i, axi_ar_ready_i,
-                                axi_r_valid_i, mem_rd_valid_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {axi_aw_ready_i, axi_w_ready_i, axi_b_valid_i, axi_ar_ready_i, axi_r_valid_i, mem_rd_valid_i}
+  ))
   else $error("kls_mem_port: unknown handshake");
 
   // One write per line in flight
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   axi_aw_valid_o |-> aw_same_line == 1)
-  else $error("kls_mem_port: write of line %h while %0d writes of it are pending",
-              aw_q.addr[AddrWidth-1:kls_pkg::LineOffsetWidth], aw_same_line);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_aw_valid_o |-> aw_same_line == 1)
+  else
+    $error(
+        "kls_mem_port: write of line %h while %0d writes of it are pending",
+        aw_q.addr[AddrWidth-1:kls_pkg::LineOffsetWidth],
+        aw_same_line
+    );
 
   // Responses match requests
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -88,32 +88,32 @@ module kls_wb_buffer #(
     $error("kls_wb_buffer: %0d entries leave none beyond the %0d reserved", Entries, OtherFloor);
   end
 
-  entry_state_e [Entries-1:0]              state_q;
-  entry_state_e [Entries-1:0]              state_d;
-  line_addr_t   [Entries-1:0]              addr_q;
-  entry_vec_t                              ack_seen_q;
-  entry_vec_t   [Entries-1:0]              newer_q;
-  beats_t       [Entries-1:0]              data_q;
-  poison_t      [Entries-1:0]              poison_q;
-  entry_vec_t                              free_d;
-  count_t                                  free_count_d;
-  wb_idx_t                                 first_free_d;
-  logic                                    avail_evict_q;
-  logic                                    avail_other_q;
-  wb_idx_t                                 alloc_idx_q;
-  entry_vec_t                              match;
-  entry_vec_t                              newest;
-  logic                                    freed_q;
-  count_t                                  freed_backlog_q;
-  count_t                                  freed_total;
-  logic                                    commit_free;
-  logic                                    queue_push;
-  logic                                    queue_ready;
-  logic                                    queue_valid;
-  wb_idx_t                                 queue_head;
-  logic                                    queue_full;
-  logic                                    queue_empty;
-  count_t                                  queue_count;
+  entry_state_e [Entries-1:0] state_q;
+  entry_state_e [Entries-1:0] state_d;
+  line_addr_t   [Entries-1:0] addr_q;
+  entry_vec_t                 ack_seen_q;
+  entry_vec_t   [Entries-1:0] newer_q;
+  beats_t       [Entries-1:0] data_q;
+  poison_t      [Entries-1:0] poison_q;
+  entry_vec_t                 free_d;
+  count_t                     free_count_d;
+  wb_idx_t                    first_free_d;
+  logic                       avail_evict_q;
+  logic                       avail_other_q;
+  wb_idx_t                    alloc_idx_q;
+  entry_vec_t                 match;
+  entry_vec_t                 newest;
+  logic                       freed_q;
+  count_t                     freed_backlog_q;
+  count_t                     freed_total;
+  logic                       commit_free;
+  logic                       queue_push;
+  logic                       queue_ready;
+  logic                       queue_valid;
+  wb_idx_t                    queue_head;
+  logic                       queue_full;
+  logic                       queue_empty;
+  count_t                     queue_count;
 
   // Step the entry states
   assign commit_free = commit_valid_i && !commit_write_i;
@@ -190,11 +190,18 @@ module kls_wb_buffer #(
   end
 
   // Count free entries after this cycle
+  // Only reservations, commits without a write and finished writes change the free set, so the
+  // write-issue handshake stays out of this path.
   always_comb begin
     free_count_d = '0;
     first_free_d = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      free_d[entry] = (state_d[entry] == EntryFree);
+      free_d[entry] = (state_q[entry] == EntryFree) &&
+          !(alloc_valid_i && alloc_idx_q == wb_idx_t'(entry));
+      if ((commit_free && commit_idx_i == wb_idx_t'(entry)) ||
+          (done_valid_i && done_idx_i == wb_idx_t'(entry))) begin
+        free_d[entry] = 1'b1;
+      end
       free_count_d += count_t'(free_d[entry]);
       if (free_d[entry]) begin
         first_free_d = wb_idx_t'(entry);
@@ -220,7 +227,7 @@ module kls_wb_buffer #(
 
   // Announce each freed entry once
   // Two entries can free in one cycle, so the second wake-up waits a cycle.
-  assign freed_total = freed_backlog_q + count_t'(commit_free) + count_t'(done_valid_i);
+  assign freed_total   = freed_backlog_q + count_t'(commit_free) + count_t'(done_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -303,9 +310,9 @@ module kls_wb_buffer #(
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !$isunknown({alloc_valid_i, fill_valid_i, lb_valid_i, ack_valid_i,
-                                commit_valid_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {alloc_valid_i, fill_valid_i, lb_valid_i, ack_valid_i, commit_valid_i}
+  ))
   else $error("kls_wb_buffer: unknown valid");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    alloc_valid_i && alloc_evict_i |-> avail_evict_o)

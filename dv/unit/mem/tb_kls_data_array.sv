@@ -3,7 +3,11 @@
 
 module tb;
 
+`ifdef KLS_FULL_BUILD
+  localparam kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgFull;
+`else
   localparam kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall;
+`endif
 
   `KLS_SLICE_TYPES(Cfg)
 
@@ -85,10 +89,10 @@ module tb;
   endfunction
 
   // Reference contents
-  row_t        pool_rows  [PoolRows];
-  line_t       model_data [PoolRows];
-  logic        model_valid[PoolRows];
-  flip_count_t model_flips[PoolRows];
+  row_t        pool_rows       [PoolRows];
+  line_t       model_data      [PoolRows];
+  logic        model_valid     [PoolRows];
+  flip_count_t model_flips     [PoolRows];
 
   int unsigned checks;
   int unsigned failed_checks;
@@ -138,12 +142,12 @@ module tb;
     int unsigned failures_before;
     @(negedge clk);
     req = 1'b1;
-    we  = 1'b0;
+    we = 1'b0;
     row = pool_rows[slot];
     wdata = 'x;
     @(negedge clk);
     req = 1'b0;
-    we  = 1'b0;
+    we = 1'b0;
     expect_corrected = 1'b0;
     expect_poison = '0;
     checks++;
@@ -155,8 +159,14 @@ module tb;
         case (model_flips[slot][bank][word])
           2'd0, 2'd1: begin
             if (rdata[lsb+:64] !== model_data[slot][lsb+:64]) begin
-              fail($sformatf("row %0d bank %0d word %0d read %h, expected %h", row, bank, word,
-                             rdata[lsb+:64], model_data[slot][lsb+:64]));
+              fail($sformatf(
+                   "row %0d bank %0d word %0d read %h, expected %h",
+                   row,
+                   bank,
+                   word,
+                   rdata[lsb+:64],
+                   model_data[slot][lsb+:64]
+                   ));
             end
             if (model_flips[slot][bank][word] == 2'd1) begin
               expect_corrected = 1'b1;
@@ -246,11 +256,13 @@ module tb;
     int unsigned choice;
     banks_t zero_code;
 
+    // Take +seed=N, or else a number drawn from the simulator's own seed
     if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
+      seed = $urandom;
     end
     rng_state = (seed == 0) ? 32'h1 : seed;
-    $display("tb_kls_data_array: seed %0d, %0d operations", seed, Operations);
+    $display("tb_kls_data_array: seed %0d, %0d operations, %0d ways of %0d sets", seed, Operations,
+             Cfg.ways, Cfg.sets);
 
     cycle = 0;
     req = 1'b0;
@@ -267,13 +279,24 @@ module tb;
     clean_reads = 0;
 
     // Choose rows, including both ends of the array
+    pool_rows[0] = '0;
+    pool_rows[1] = row_t'(Rows - 1);
     for (int unsigned index = 0; index < PoolRows; index++) begin
-      pool_rows[index] = row_t'(random_below(Rows));
+      logic taken;
+      if (index >= 2) begin
+        do begin
+          pool_rows[index] = row_t'(random_below(Rows));
+          taken = 1'b0;
+          for (int unsigned other = 0; other < index; other++) begin
+            if (pool_rows[other] == pool_rows[index]) begin
+              taken = 1'b1;
+            end
+          end
+        end while (taken);
+      end
       model_valid[index] = 1'b0;
       model_flips[index] = '0;
     end
-    pool_rows[0] = '0;
-    pool_rows[1] = row_t'(Rows - 1);
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -107,15 +107,15 @@ module tb;
   endfunction
 
   // Reference buffers
-  logic [Beats-1:0][kls_pkg::BeatWidth-1:0] model_data  [Trackers];
-  poison_t                                  model_poison[Trackers];
-  logic    [Beats-1:0]                      model_known [Trackers];
-  writes_t                                  in_flight   [2];
+  logic        [Beats-1:0][kls_pkg::BeatWidth-1:0] model_data          [Trackers];
+  poison_t                                         model_poison        [Trackers];
+  logic        [Beats-1:0]                         model_known         [Trackers];
+  writes_t                                         in_flight           [       2];
 
-  int unsigned checks;
-  int unsigned failed_checks;
-  int unsigned same_tracker_cycles;
-  int unsigned triple_cycles;
+  int unsigned                                     checks;
+  int unsigned                                     failed_checks;
+  int unsigned                                     same_tracker_cycles;
+  int unsigned                                     triple_cycles;
 
   function automatic writes_t no_writes();
     writes_t writes;
@@ -138,9 +138,9 @@ module tb;
   // Apply one cycle of writes in the documented order: memory beat, pulled data, ack data
   function automatic void apply(writes_t writes);
     if (writes.rbeat_valid) begin
-      model_data[writes.rbeat_trk][writes.rbeat_index] = writes.rbeat_data;
+      model_data[writes.rbeat_trk][writes.rbeat_index]   = writes.rbeat_data;
       model_poison[writes.rbeat_trk][writes.rbeat_index] = writes.rbeat_poison;
-      model_known[writes.rbeat_trk][writes.rbeat_index] = 1'b1;
+      model_known[writes.rbeat_trk][writes.rbeat_index]  = 1'b1;
     end
     if (writes.wdata_valid) begin
       model_data[writes.wdata_trk]   = writes.wdata;
@@ -164,9 +164,8 @@ module tb;
             poison[beat] !== model_poison[tracker][beat]) begin
           failed = 1'b1;
           $display("ERROR cycle %0d: %s port, tracker %0d beat %0d read %h/%b, expected %h/%b",
-                   cycle, name, tracker, beat,
-                   data[beat*kls_pkg::BeatWidth+:kls_pkg::BeatWidth], poison[beat],
-                   model_data[tracker][beat], model_poison[tracker][beat]);
+                   cycle, name, tracker, beat, data[beat*kls_pkg::BeatWidth+:kls_pkg::BeatWidth],
+                   poison[beat], model_data[tracker][beat], model_poison[tracker][beat]);
         end
       end
     end
@@ -188,7 +187,7 @@ module tb;
 
   function automatic writes_t random_writes(int unsigned percent);
     writes_t writes;
-    writes = no_writes();
+    writes              = no_writes();
     writes.rbeat_valid  = random_below(100) < percent;
     writes.rbeat_trk    = random_tracker();
     writes.rbeat_index  = 2'(random_below(Beats));
@@ -235,8 +234,9 @@ module tb;
     int unsigned seed;
     writes_t writes;
 
+    // Take +seed=N, or else a number drawn from the simulator's own seed
     if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
+      seed = $urandom;
     end
     rng_state = (seed == 0) ? 32'h1 : seed;
     $display("tb_kls_line_buf: seed %0d, %0d random cycles", seed, RandomCycles);
@@ -274,7 +274,7 @@ module tb;
     $display("tb_kls_line_buf: directed same-cycle writes");
     for (int unsigned round = 0; round < 64; round++) begin
       trk_t base;
-      base = trk_t'(random_below(Trackers - 2));
+      base   = trk_t'(random_below(Trackers - 2));
       writes = random_writes(100);
       case (round % 4)
         0: begin
@@ -331,8 +331,8 @@ module tb;
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       @(negedge clk);
       pipe_trk = trk_t'(tracker);
-      out_trk = trk_t'(tracker);
-      wb_trk = trk_t'(tracker);
+      out_trk  = trk_t'(tracker);
+      wb_trk   = trk_t'(tracker);
       #1;
       check_port("pipe", pipe_trk, pipe_data, pipe_poison);
       check_port("out", out_trk, out_data, out_poison);

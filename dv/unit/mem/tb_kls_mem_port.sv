@@ -33,17 +33,17 @@ module tb;
 
   // One planned writeback entry, from reservation to commit
   typedef struct packed {
-    logic       evict;
-    line_addr_t addr;
-    int         fill_delay;
-    int         ack_delay;
-    int         commit_delay;
-    logic       hold;
-    logic       write;
+    logic        evict;
+    line_addr_t  addr;
+    int          fill_delay;
+    int          ack_delay;
+    int          commit_delay;
+    logic        hold;
+    logic        write;
     int unsigned seed;
-    poison_t    fill_poison;
-    poison_t    ack_poison;
-    poison_t    copy_poison;
+    poison_t     fill_poison;
+    poison_t     ack_poison;
+    poison_t     copy_poison;
   } plan_t;
 
   // Where the current data of an entry came from
@@ -90,11 +90,11 @@ module tb;
   } done_t;
 
   typedef struct packed {
-    int          due;
-    trk_t        tracker;
-    logic [1:0]  index;
-    beat_t       data;
-    logic        poison;
+    int         due;
+    trk_t       tracker;
+    logic [1:0] index;
+    beat_t      data;
+    logic       poison;
   } beat_expect_t;
 
   typedef struct packed {
@@ -329,10 +329,10 @@ module tb;
   endfunction
 
   // Flat memory
-  line_t   memory_data  [line_addr_t];
-  poison_t memory_poison[line_addr_t];
-  logic [Beats-1:0] bad_read [line_addr_t];
-  logic             bad_write[line_addr_t];
+  line_t               memory_data  [line_addr_t];
+  poison_t             memory_poison[line_addr_t];
+  logic    [Beats-1:0] bad_read     [line_addr_t];
+  logic                bad_write    [line_addr_t];
 
   // The untouched content of a line is a fixed function of its address.
   function automatic line_t initial_line(line_addr_t addr);
@@ -356,78 +356,78 @@ module tb;
   endfunction
 
   // Memory model settings
-  int unsigned ar_ready_percent;
-  int unsigned aw_ready_percent;
-  int unsigned w_ready_percent;
-  int          read_latency_min;
-  int          read_latency_max;
-  int          write_latency_min;
-  int          write_latency_max;
-  logic        hold_b;
+  int unsigned              ar_ready_percent;
+  int unsigned              aw_ready_percent;
+  int unsigned              w_ready_percent;
+  int                       read_latency_min;
+  int                       read_latency_max;
+  int                       write_latency_min;
+  int                       write_latency_max;
+  logic                     hold_b;
 
   // Memory model state
-  read_job_t    read_jobs[$];
-  write_rsp_t   write_rsps[$];
-  aw_record_t   aw_records[$];
-  beat_t        w_beats[$];
-  logic         w_users[$];
-  int           w_bursts_done;
-  aw_record_t   pending_model[Pending];
-  logic         pending_valid[Pending];
-  logic         aw_shown;
-  logic [5:0]   b_id;
-  logic         b_error_now;
-  read_job_t    r_job;
-  int           r_job_index;
-  line_t        r_line;
-  int           b_index;
+  read_job_t                read_jobs             [           $];
+  write_rsp_t               write_rsps            [           $];
+  aw_record_t               aw_records            [           $];
+  beat_t                    w_beats               [           $];
+  logic                     w_users               [           $];
+  int                       w_bursts_done;
+  aw_record_t               pending_model         [     Pending];
+  logic                     pending_valid         [     Pending];
+  logic                     aw_shown;
+  logic         [      5:0] b_id;
+  logic                     b_error_now;
+  read_job_t                r_job;
+  int                       r_job_index;
+  line_t                    r_line;
+  int                       b_index;
 
   // Pipe-side state
-  plan_t        evict_plans[$];
-  plan_t        other_plans[$];
-  line_addr_t   read_requests[$];
-  entry_t       entries[Entries];
-  logic         read_busy[ReadTrackers];
-  line_addr_t   read_addr[ReadTrackers];
-  line_t        read_expect[ReadTrackers];
-  logic [Beats-1:0] read_expect_poison[ReadTrackers];
-  logic         copy_busy[CopyTrackers];
-  int           write_order[$];
-  int           aw_order[$];
-  done_t        done_expect[$];
-  beat_expect_t beat_expect[$];
-  int           sequence_count;
-  logic         release_holds;
-  logic         release_write;
-  logic         expect_pw_done;
-  logic         forced_cmp_valid;
-  line_addr_t   forced_cmp_addr;
-  pw_idx_t      expect_pw_idx;
+  plan_t                    evict_plans           [           $];
+  plan_t                    other_plans           [           $];
+  line_addr_t               read_requests         [           $];
+  entry_t                   entries               [     Entries];
+  logic                     read_busy             [ReadTrackers];
+  line_addr_t               read_addr             [ReadTrackers];
+  line_t                    read_expect           [ReadTrackers];
+  logic         [Beats-1:0] read_expect_poison    [ReadTrackers];
+  logic                     copy_busy             [CopyTrackers];
+  int                       write_order           [           $];
+  int                       aw_order              [           $];
+  done_t                    done_expect           [           $];
+  beat_expect_t             beat_expect           [           $];
+  int                       sequence_count;
+  logic                     release_holds;
+  logic                     release_write;
+  logic                     expect_pw_done;
+  logic                     forced_cmp_valid;
+  line_addr_t               forced_cmp_addr;
+  pw_idx_t                  expect_pw_idx;
 
   // Counters
-  int unsigned checks;
-  int unsigned failed_checks;
-  int unsigned failures;
-  int unsigned frees_total;
-  int unsigned freed_pulses;
-  int unsigned write_errors_injected;
-  int unsigned read_errors_injected;
-  int unsigned write_errors_reported;
-  int unsigned read_errors_reported;
-  int unsigned aw_count;
-  int unsigned w_beat_count;
-  int unsigned ar_count;
-  int unsigned reads_done;
-  int unsigned writes_done;
-  int unsigned cmp_hits_checked;
-  int unsigned pw_hits_checked;
-  int unsigned forwards_checked;
-  int unsigned multi_hits_checked;
-  int unsigned max_pending;
-  int unsigned pending_full_cycles;
-  int unsigned ar_gap_max;
-  int          last_ar_cycle;
-  logic        ar_gap_armed;
+  int unsigned              checks;
+  int unsigned              failed_checks;
+  int unsigned              failures;
+  int unsigned              frees_total;
+  int unsigned              freed_pulses;
+  int unsigned              write_errors_injected;
+  int unsigned              read_errors_injected;
+  int unsigned              write_errors_reported;
+  int unsigned              read_errors_reported;
+  int unsigned              aw_count;
+  int unsigned              w_beat_count;
+  int unsigned              ar_count;
+  int unsigned              reads_done;
+  int unsigned              writes_done;
+  int unsigned              cmp_hits_checked;
+  int unsigned              pw_hits_checked;
+  int unsigned              forwards_checked;
+  int unsigned              multi_hits_checked;
+  int unsigned              max_pending;
+  int unsigned              pending_full_cycles;
+  int unsigned              ar_gap_max;
+  int                       last_ar_cycle;
+  logic                     ar_gap_armed;
 
   function automatic void fail(string message);
     failures++;
@@ -623,27 +623,27 @@ module tb;
 
   // One clock cycle of the whole testbench
   task automatic step();
-    logic       hit_expect;
-    wb_idx_t    idx_expect;
-    pw_vec_t    vec_expect;
-    int         alloc_entry;
-    int         fill_entry;
-    int         ack_entry;
-    int         copy_entry;
-    int         stage_entry;
-    int         commit_entry;
-    int         read_tracker;
-    int         free_now;
-    logic       done_now;
-    done_t      done_item;
-    logic       beat_now;
+    logic         hit_expect;
+    wb_idx_t      idx_expect;
+    pw_vec_t      vec_expect;
+    int           alloc_entry;
+    int           fill_entry;
+    int           ack_entry;
+    int           copy_entry;
+    int           stage_entry;
+    int           commit_entry;
+    int           read_tracker;
+    int           free_now;
+    logic         done_now;
+    done_t        done_item;
+    logic         beat_now;
     beat_expect_t beat_item;
-    logic       ar_fire;
-    logic       aw_fire;
-    logic       w_fire;
-    logic       r_fire;
-    logic       b_fire;
-    int         probe;
+    logic         ar_fire;
+    logic         aw_fire;
+    logic         w_fire;
+    logic         r_fire;
+    logic         b_fire;
+    int           probe;
 
     @(negedge clk);
     cycle++;
@@ -652,16 +652,21 @@ module tb;
     // Check registered outputs against the reference state
     free_now = free_entries();
     check(wb_avail_evict == (free_now > 0) && wb_avail_other == (free_now > int'(OtherFloor)),
-          $sformatf("availability %b %b with %0d free entries", wb_avail_evict, wb_avail_other,
-                    free_now));
+          $sformatf(
+          "availability %b %b with %0d free entries", wb_avail_evict, wb_avail_other, free_now));
     check(pw_done_valid == expect_pw_done && (!expect_pw_done || pw_done_idx == expect_pw_idx),
-          $sformatf("pending-write done %b/%0d, expected %b/%0d", pw_done_valid, pw_done_idx,
-                    expect_pw_done, expect_pw_idx));
+          $sformatf(
+          "pending-write done %b/%0d, expected %b/%0d",
+          pw_done_valid,
+          pw_done_idx,
+          expect_pw_done,
+          expect_pw_idx
+          ));
     if (wb_freed) begin
       freed_pulses++;
     end
-    check(freed_pulses <= frees_total && frees_total - freed_pulses <= 3,
-          $sformatf("%0d wake-ups for %0d freed entries", freed_pulses, frees_total));
+    check(freed_pulses <= frees_total && frees_total - freed_pulses <= 3, $sformatf(
+          "%0d wake-ups for %0d freed entries", freed_pulses, frees_total));
     if (error_valid) begin
       if (error == kls_pkg::ErrAxiWrite) begin
         write_errors_reported++;
@@ -677,50 +682,70 @@ module tb;
     if (done_now) begin
       done_item = done_expect.pop_front();
     end
-    check(mem_rd_done_valid == done_now &&
+    check(
+        mem_rd_done_valid == done_now &&
           (!done_now || (mem_rd_done_trk == done_item.tracker &&
                          mem_rd_done_error == done_item.error)),
-          $sformatf("read done %b/%0d/%b, expected %b/%0d/%b", mem_rd_done_valid,
-                    mem_rd_done_trk, mem_rd_done_error, done_now, done_item.tracker,
-                    done_item.error));
+        $sformatf(
+        "read done %b/%0d/%b, expected %b/%0d/%b",
+        mem_rd_done_valid,
+        mem_rd_done_trk,
+        mem_rd_done_error,
+        done_now,
+        done_item.tracker,
+        done_item.error
+        ));
 
     beat_now = beat_expect.size() != 0 && beat_expect[0].due == cycle;
     if (beat_now) begin
       beat_item = beat_expect.pop_front();
     end
-    check(rbeat_valid == beat_now &&
+    check(
+        rbeat_valid == beat_now &&
           (!beat_now || (rbeat_trk == beat_item.tracker && rbeat_index == beat_item.index &&
                          rbeat_data == beat_item.data && rbeat_poison == beat_item.poison)),
-          $sformatf("read beat %b tracker %0d index %0d, expected %b tracker %0d index %0d",
-                    rbeat_valid, rbeat_trk, rbeat_index, beat_now, beat_item.tracker,
-                    beat_item.index));
+        $sformatf(
+        "read beat %b tracker %0d index %0d, expected %b tracker %0d index %0d",
+        rbeat_valid,
+        rbeat_trk,
+        rbeat_index,
+        beat_now,
+        beat_item.tracker,
+        beat_item.index
+        ));
 
     // A newly presented write address must match the commit order and name a free ID
     if (axi_aw_valid && !aw_shown) begin
-      check(axi_aw.len == 8'd3 && axi_aw.size == 3'd5 && axi_aw.burst == 2'b01 &&
-            axi_aw.addr[6:0] == 7'd0, "AW burst fields");
-      check(32'(axi_aw.id) < Pending && !pending_valid[axi_aw.id],
-            $sformatf("AW ID %0d already pending", axi_aw.id));
+      check(
+          axi_aw.len == 8'd3 && axi_aw.size == 3'd5 && axi_aw.burst == 2'b01 &&
+            axi_aw.addr[6:0] == 7'd0,
+          "AW burst fields");
+      check(32'(axi_aw.id) < Pending && !pending_valid[axi_aw.id], $sformatf(
+            "AW ID %0d already pending", axi_aw.id));
       for (int index = 0; index < Pending; index++) begin
-        check(!(pending_valid[index] &&
-                pending_model[index].addr == axi_aw.addr[Cfg.addr_width-1:7]),
-              $sformatf("AW of line %h while pending write %0d holds it",
-                        axi_aw.addr[Cfg.addr_width-1:7], index));
+        check(
+            !(pending_valid[index] && pending_model[index].addr == axi_aw.addr[Cfg.addr_width-1:7]),
+            $sformatf(
+            "AW of line %h while pending write %0d holds it", axi_aw.addr[Cfg.addr_width-1:7], index
+            ));
       end
       if (aw_order.size() == 0) begin
         fail($sformatf("AW of line %h with no committed write", axi_aw.addr[Cfg.addr_width-1:7]));
       end else begin
         probe = aw_order.pop_front();
-        check(entries[probe].plan.addr == axi_aw.addr[Cfg.addr_width-1:7],
-              $sformatf("AW of line %h, expected entry %0d line %h",
-                        axi_aw.addr[Cfg.addr_width-1:7], probe, entries[probe].plan.addr));
+        check(entries[probe].plan.addr == axi_aw.addr[Cfg.addr_width-1:7], $sformatf(
+              "AW of line %h, expected entry %0d line %h",
+              axi_aw.addr[Cfg.addr_width-1:7],
+              probe,
+              entries[probe].plan.addr
+              ));
         entries[probe].state = EntryWriting;
       end
       pending_valid[axi_aw.id] = 1'b1;
       pending_model[axi_aw.id].id = axi_aw.id;
       pending_model[axi_aw.id].addr = axi_aw.addr[Cfg.addr_width-1:7];
       aw_records.push_back('{id: axi_aw.id, addr: axi_aw.addr[Cfg.addr_width-1:7],
-                             accepted: 1'b0, accept_cycle: 0});
+                           accepted: 1'b0, accept_cycle: 0});
       aw_count++;
     end
 
@@ -834,8 +859,8 @@ module tb;
     end
     if (copy_entry >= 0) begin
       wb_lb_valid = 1'b1;
-      wb_lb_idx = wb_idx_t'(copy_entry);
-      wb_lb_trk = trk_t'(ReadTrackers + entries[copy_entry].copy_tracker);
+      wb_lb_idx   = wb_idx_t'(copy_entry);
+      wb_lb_trk   = trk_t'(ReadTrackers + entries[copy_entry].copy_tracker);
     end
 
     // Pipe side: commit an entry whose data is complete
@@ -871,12 +896,14 @@ module tb;
     end
     if (read_tracker >= 0) begin
       mem_rd_valid = 1'b1;
-      mem_rd_trk = trk_t'(read_tracker);
-      mem_rd_addr = read_requests[0];
+      mem_rd_trk   = trk_t'(read_tracker);
+      mem_rd_addr  = read_requests[0];
     end
 
     // Pipe side: compare and forward probes
-    case (random_below(3))
+    case (random_below(
+        3
+    ))
       0: begin
         probe = int'(random_below(Entries));
         cmp_addr = entries[probe].plan.addr;
@@ -898,11 +925,19 @@ module tb;
     // Check same-cycle outputs
     #1;
     expected_compare(cmp_addr, hit_expect, idx_expect, vec_expect);
-    check(cmp_wb_hit == hit_expect && (!hit_expect || cmp_wb_idx == idx_expect) &&
+    check(
+        cmp_wb_hit == hit_expect && (!hit_expect || cmp_wb_idx == idx_expect) &&
           cmp_pw_vec == vec_expect,
-          $sformatf("compare of line %h: hit %b idx %0d pending %h, expected %b %0d %h",
-                    cmp_addr, cmp_wb_hit, cmp_wb_idx, cmp_pw_vec, hit_expect, idx_expect,
-                    vec_expect));
+        $sformatf(
+        "compare of line %h: hit %b idx %0d pending %h, expected %b %0d %h",
+        cmp_addr,
+        cmp_wb_hit,
+        cmp_wb_idx,
+        cmp_pw_vec,
+        hit_expect,
+        idx_expect,
+        vec_expect
+        ));
     if (hit_expect) begin
       cmp_hits_checked++;
     end
@@ -911,29 +946,32 @@ module tb;
     end
     if (entries[wb_rd_idx].state != EntryFree && entries[wb_rd_idx].source != SourceNone) begin
       forwards_checked++;
-      check(wb_rd_data == entry_line(int'(wb_rd_idx)) &&
-            wb_rd_poison == entry_poison(int'(wb_rd_idx)),
-            $sformatf("forwarded data of entry %0d differs", wb_rd_idx));
+      check(wb_rd_data == entry_line(int'(wb_rd_idx)) && wb_rd_poison == entry_poison(
+            int'(wb_rd_idx)), $sformatf("forwarded data of entry %0d differs", wb_rd_idx));
     end
     if (done_now) begin
       probe = int'(done_item.tracker);
       check(lb_pipe_data == read_expect[probe] && lb_pipe_poison == read_expect_poison[probe],
-            $sformatf("line buffer of tracker %0d at read done: poison %b, expected %b", probe,
-                      lb_pipe_poison, read_expect_poison[probe]));
+            $sformatf(
+            "line buffer of tracker %0d at read done: poison %b, expected %b",
+            probe,
+            lb_pipe_poison,
+            read_expect_poison[probe]
+            ));
       read_busy[probe] = 1'b0;
       reads_done++;
     end
     if (wb_alloc_valid) begin
-      check(entries[alloc_entry].state == EntryFree,
-            $sformatf("reservation got entry %0d, which is in use", alloc_entry));
+      check(entries[alloc_entry].state == EntryFree, $sformatf(
+            "reservation got entry %0d, which is in use", alloc_entry));
     end
 
     // Handshakes of this cycle
-    ar_fire = axi_ar_valid && axi_ar_ready;
-    aw_fire = axi_aw_valid && axi_aw_ready;
-    w_fire  = axi_w_valid && axi_w_ready;
-    r_fire  = axi_r_valid && axi_r_ready;
-    b_fire  = axi_b_valid && axi_b_ready;
+    ar_fire  = axi_ar_valid && axi_ar_ready;
+    aw_fire  = axi_aw_valid && axi_aw_ready;
+    w_fire   = axi_w_valid && axi_w_ready;
+    r_fire   = axi_r_valid && axi_r_ready;
+    b_fire   = axi_b_valid && axi_b_ready;
 
     aw_shown = axi_aw_valid && !aw_fire;
     if (aw_fire) begin
@@ -957,8 +995,8 @@ module tb;
       check(axi_w.strb == '1, "WSTRB not all ones");
       w_beats.push_back(axi_w.data);
       w_users.push_back(axi_w.user);
-      check(axi_w.last == (w_beats.size() == Beats),
-            $sformatf("WLAST %b on beat %0d", axi_w.last, w_beats.size()));
+      check(axi_w.last == (w_beats.size() == Beats), $sformatf(
+            "WLAST %b on beat %0d", axi_w.last, w_beats.size()));
       if (w_beats.size() == Beats) begin
         line_t   line;
         poison_t poison;
@@ -971,10 +1009,16 @@ module tb;
           fail("write burst with no committed write or no address");
         end else begin
           entry = write_order.pop_front();
-          check(entries[entry].source != SourceNone && line == entry_line(entry) &&
-                poison == entry_poison(entry),
-                $sformatf("written line of entry %0d (line %h) differs, poison %b expected %b",
-                          entry, entries[entry].plan.addr, poison, entry_poison(entry)));
+          check(entries[entry].source != SourceNone && line == entry_line(entry
+                ) && poison == entry_poison(entry), $sformatf(
+                "written line of entry %0d (line %h) differs, poison %b expected %b",
+                entry,
+                entries[entry].plan.addr,
+                poison,
+                entry_poison(
+                    entry
+                )
+                ));
           check(aw_records[w_bursts_done].addr == entries[entry].plan.addr,
                 "write burst and address out of order");
           memory_data[entries[entry].plan.addr] = line;
@@ -995,7 +1039,7 @@ module tb;
         write_errors_injected++;
       end
       write_rsps.push_back('{due: cycle + random_range(write_latency_min, write_latency_max),
-                             id: aw_records[0].id, error: error_now});
+                           id: aw_records[0].id, error: error_now});
       void'(aw_records.pop_front());
       w_bursts_done--;
     end
@@ -1010,29 +1054,31 @@ module tb;
 
     // Read addresses and beats
     if (ar_fire) begin
-      check(axi_ar.len == 8'd3 && axi_ar.size == 3'd5 && axi_ar.burst == 2'b01 &&
-            axi_ar.addr[6:0] == 7'd0, "AR burst fields");
-      check(32'(axi_ar.id) < ReadTrackers && read_busy[axi_ar.id] &&
+      check(
+          axi_ar.len == 8'd3 && axi_ar.size == 3'd5 && axi_ar.burst == 2'b01 &&
+            axi_ar.addr[6:0] == 7'd0,
+          "AR burst fields");
+      check(
+          32'(axi_ar.id) < ReadTrackers && read_busy[axi_ar.id] &&
             read_addr[axi_ar.id] == axi_ar.addr[Cfg.addr_width-1:7],
-            $sformatf("AR ID %0d line %h does not match a read", axi_ar.id,
-                      axi_ar.addr[Cfg.addr_width-1:7]));
+          $sformatf(
+          "AR ID %0d line %h does not match a read", axi_ar.id, axi_ar.addr[Cfg.addr_width-1:7]));
       read_jobs.push_back('{tracker: trk_t'(axi_ar.id), addr: axi_ar.addr[Cfg.addr_width-1:7],
-                            ready: cycle + random_range(read_latency_min, read_latency_max),
-                            beat: 0});
+                          ready: cycle + random_range(read_latency_min, read_latency_max), beat: 0
+                          });
       if (ar_gap_armed && cycle - last_ar_cycle - 1 > ar_gap_max) begin
         ar_gap_max = cycle - last_ar_cycle - 1;
       end
-      ar_gap_armed = 1'b1;
+      ar_gap_armed  = 1'b1;
       last_ar_cycle = cycle;
       ar_count++;
     end
     if (r_fire) begin
       beat_expect.push_back('{due: cycle + 1, tracker: r_job.tracker, index: 2'(r_job.beat),
-                              data: axi_r.data, poison: axi_r.resp != 2'b00});
+                            data: axi_r.data, poison: axi_r.resp != 2'b00});
       if (axi_r.last) begin
         done_expect.push_back('{due: cycle + DoneLatency, tracker: r_job.tracker,
-                                error: bad_read.exists(r_job.addr) &&
-                                       bad_read[r_job.addr] != '0});
+                              error: bad_read.exists(r_job.addr) && bad_read[r_job.addr] != '0});
         if (bad_read.exists(r_job.addr) && bad_read[r_job.addr] != '0) begin
           read_errors_injected++;
         end
@@ -1045,14 +1091,13 @@ module tb;
       read_busy[read_tracker] = 1'b1;
       read_addr[read_tracker] = mem_rd_addr;
       read_expect[read_tracker] = memory_line(mem_rd_addr);
-      read_expect_poison[read_tracker] = bad_read.exists(mem_rd_addr) ?
-          bad_read[mem_rd_addr] : '0;
+      read_expect_poison[read_tracker] = bad_read.exists(mem_rd_addr) ? bad_read[mem_rd_addr] : '0;
       void'(read_requests.pop_front());
     end
 
     // Entry data in staged order: victim data, line copy, then ack data
     if (fill_entry >= 0) begin
-      entries[fill_entry].fill_done = 1'b1;
+      entries[fill_entry].fill_done  = 1'b1;
       entries[fill_entry].last_event = cycle;
       if (!entries[fill_entry].ack_seen && fill_entry != ack_entry) begin
         entries[fill_entry].source = SourceFill;
@@ -1149,8 +1194,9 @@ module tb;
     line_addr_t  line;
     plan_t       plan;
 
+    // Take +seed=N, or else a number drawn from the simulator's own seed
     if (!$value$plusargs("seed=%d", seed)) begin
-      seed = 1;
+      seed = $urandom;
     end
     rng_state = (seed == 0) ? 32'h1 : seed;
     $display("tb_kls_mem_port: seed %0d", seed);
@@ -1241,9 +1287,8 @@ module tb;
       read_requests.push_back(random_addr());
     end
     drain("read issue rate", 2000);
-    check(ar_count - baseline == ReadTrackers && ar_gap_max == 0,
-          $sformatf("%0d reads issued with a largest gap of %0d cycles", ar_count - baseline,
-                    ar_gap_max));
+    check(ar_count - baseline == ReadTrackers && ar_gap_max == 0, $sformatf(
+          "%0d reads issued with a largest gap of %0d cycles", ar_count - baseline, ar_gap_max));
 
     // Reservation classes: other uses stop at the reserve, evictions take the rest
     $display("tb_kls_mem_port: reservation classes");
@@ -1254,9 +1299,11 @@ module tb;
       push_plan(plan);
     end
     run(80);
-    check(free_entries() == int'(OtherFloor) && other_plans.size() == 20 - (Entries - OtherFloor),
-          $sformatf("other uses took %0d entries, expected %0d", Entries - free_entries(),
-                    Entries - OtherFloor));
+    check(
+        free_entries() == int'(OtherFloor) && other_plans.size() == 20 - (Entries - OtherFloor),
+        $sformatf(
+        "other uses took %0d entries, expected %0d", Entries - free_entries(), Entries - OtherFloor
+        ));
     check(wb_avail_evict && !wb_avail_other, "availability at the eviction reserve");
     for (int index = 0; index < int'(OtherFloor) + 2; index++) begin
       plan = new_plan(1'b1, random_addr());
@@ -1264,16 +1311,17 @@ module tb;
       push_plan(plan);
     end
     run(40);
-    check(free_entries() == 0 && evict_plans.size() == 2,
-          $sformatf("evictions left %0d entries free and %0d plans waiting", free_entries(),
-                    evict_plans.size()));
+    check(
+        free_entries() == 0 && evict_plans.size() == 2, $sformatf(
+        "evictions left %0d entries free and %0d plans waiting", free_entries(), evict_plans.size()
+        ));
     check(!wb_avail_evict && !wb_avail_other, "availability with every entry in use");
     release_write = 1'b0;
     baseline = aw_count;
     drain("reservation classes", 4000);
     release_write = 1'b1;
-    check(aw_count == baseline, $sformatf("%0d writes for entries freed without a write",
-                                        aw_count - baseline));
+    check(aw_count == baseline, $sformatf(
+          "%0d writes for entries freed without a write", aw_count - baseline));
 
     // Ack data wins over array data in either order
     $display("tb_kls_mem_port: ack overwrite");
@@ -1309,8 +1357,8 @@ module tb;
       push_plan(plan);
     end
     drain("commit without write", 4000);
-    check(aw_count == baseline, $sformatf("%0d writes after commits without write",
-                                        aw_count - baseline));
+    check(aw_count == baseline, $sformatf(
+          "%0d writes after commits without write", aw_count - baseline));
 
     // A full pending-write table stalls write addresses until B
     $display("tb_kls_mem_port: pending-write table full");
@@ -1320,8 +1368,8 @@ module tb;
       push_plan(new_plan(1'b1, random_addr()));
     end
     run(600);
-    check(pending_count() == int'(Pending), $sformatf("%0d writes pending with B held",
-                                                     pending_count()));
+    check(pending_count() == int'(Pending), $sformatf(
+          "%0d writes pending with B held", pending_count()));
     check(!axi_aw_valid && aw_order.size() != 0,
           "committed writes are not waiting behind the full table");
     baseline = aw_count;
@@ -1344,7 +1392,7 @@ module tb;
 
     // Two writes of one line: the second waits for the first B, compares see the newer entry
     $display("tb_kls_mem_port: one line written twice");
-    line = random_addr();
+    line   = random_addr();
     hold_b = 1'b1;
     push_plan(new_plan(1'b1, line));
     run(20);
@@ -1369,7 +1417,7 @@ module tb;
       push_plan(new_plan(1'b1, line));
       run(12);
       forced_cmp_valid = 1'b1;
-      forced_cmp_addr = line;
+      forced_cmp_addr  = line;
       run(4);
       forced_cmp_valid = 1'b0;
       set_memory(100, 100, 100, 4, 12, 2, 8);
@@ -1398,19 +1446,20 @@ module tb;
     baseline = w_beat_count;
     run(2000);
     count = w_beat_count - baseline;
-    $display("tb_kls_mem_port: %0d write beats in 2000 cycles, %0d writes pending at most",
-             count, max_pending);
+    $display("tb_kls_mem_port: %0d write beats in 2000 cycles, %0d writes pending at most", count,
+             max_pending);
     check(count >= 1800, $sformatf("write channel busy %0d of 2000 cycles", count));
     drain("streaming writes", 8000);
 
     // Random mixed traffic
     $display("tb_kls_mem_port: random traffic");
     for (int round = 0; round < 6; round++) begin
-      set_memory(random_range(20, 100), random_range(20, 100), random_range(20, 100),
-                 random_range(1, 5), random_range(6, 80), random_range(1, 5),
-                 random_range(6, 200));
+      set_memory(random_range(20, 100), random_range(20, 100), random_range(20, 100), random_range(
+                 1, 5), random_range(6, 80), random_range(1, 5), random_range(6, 200));
       for (int index = 0; index < 400; index++) begin
-        case (random_below(4))
+        case (random_below(
+            4
+        ))
           0: begin
             line = random_addr();
             if (chance(5)) begin
@@ -1430,7 +1479,7 @@ module tb;
             end
             if (chance(10)) begin
               plan.fill_delay = -1;
-              plan.ack_delay = random_range(1, 6);
+              plan.ack_delay  = random_range(1, 6);
             end
             plan.write = chance(85);
             if (chance(3)) begin
@@ -1444,21 +1493,21 @@ module tb;
     end
 
     // Final accounting
-    check(write_errors_reported == write_errors_injected,
-          $sformatf("%0d write errors reported, %0d injected", write_errors_reported,
-                    write_errors_injected));
-    check(read_errors_reported == read_errors_injected,
-          $sformatf("%0d read errors reported, %0d injected", read_errors_reported,
-                    read_errors_injected));
-    check(freed_pulses == frees_total,
-          $sformatf("%0d wake-ups for %0d freed entries", freed_pulses, frees_total));
-    check(cmp_hits_checked > 1000 && pw_hits_checked > 1000 && forwards_checked > 1000 &&
+    check(write_errors_reported == write_errors_injected, $sformatf(
+          "%0d write errors reported, %0d injected", write_errors_reported, write_errors_injected));
+    check(read_errors_reported == read_errors_injected, $sformatf(
+          "%0d read errors reported, %0d injected", read_errors_reported, read_errors_injected));
+    check(freed_pulses == frees_total, $sformatf(
+          "%0d wake-ups for %0d freed entries", freed_pulses, frees_total));
+    check(
+        cmp_hits_checked > 1000 && pw_hits_checked > 1000 && forwards_checked > 1000 &&
           multi_hits_checked > 8,
-          "too few compare or forwarding hits were checked");
+        "too few compare or forwarding hits were checked");
     $display("tb_kls_mem_port: %0d reads, %0d writes, %0d entries freed, %0d cycles", reads_done,
              writes_done, frees_total, cycle);
-    $display("tb_kls_mem_port: %0d entry hits (%0d of a line in two entries), %0d pending hits, %0d forwards checked",
-             cmp_hits_checked, multi_hits_checked, pw_hits_checked, forwards_checked);
+    $display(
+        "tb_kls_mem_port: %0d entry hits (%0d of a line in two entries), %0d pending hits, %0d forwards checked",
+        cmp_hits_checked, multi_hits_checked, pw_hits_checked, forwards_checked);
     $display("tb_kls_mem_port: errors injected %0d write, %0d read; %0d cycles with the table full",
              write_errors_injected, read_errors_injected, pending_full_cycles);
     $display("tb_kls_mem_port: %0d passed, %0d failed", checks - failed_checks, failed_checks);
