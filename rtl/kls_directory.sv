@@ -89,12 +89,17 @@ module kls_directory #(
   logic                            ack_valid_q;
   snp_ack_t                        ack_q;
   trk_t                            ack_trk;
+  trk_vec_t                        ack_select;
   core_vec_t                       ack_core_bit;
-  logic                            ack_id_known;
   logic                            ack_is_snoop;
   logic                            ack_is_compack;
   logic                            ack_has_data;
   core_vec_t                       ack_pending;
+  logic                            ack_data_seen;
+  logic                            ack_to_wb;
+  wb_idx_t                         ack_wb_idx;
+  logic                            ack_expected;
+  logic                            ack_taken;
   logic                            snoop_ack_good;
   logic                            compack_good;
   logic                            ack_bad;
@@ -154,27 +159,51 @@ module kls_directory #(
   // Decode the ack
   assign ack_trk = ack_q.id;
   assign ack_core_bit = core_vec_t'(1) << ack_q.core;
-  assign ack_id_known = (32'(ack_q.id) < Trackers);
   assign ack_is_snoop = (ack_q.ack == kls_pkg::AckNoData) || (ack_q.ack == kls_pkg::AckData);
   assign ack_is_compack = (ack_q.ack == kls_pkg::CompAck) || (ack_q.ack == kls_pkg::CompAckData);
   assign ack_has_data = (ack_q.ack == kls_pkg::AckData) || (ack_q.ack == kls_pkg::CompAckData);
-  assign ack_pending = ack_id_known ? pending_q[ack_trk] : '0;
+
+  // Read the ack's tracker state through a one-hot select.
+  // An id past the last tracker selects nothing and reads as zero, so it is rejected.
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      ack_select[index] = (32'(ack_trk) == index);
+    end
+  end
+
+  always_comb begin
+    ack_pending   = '0;
+    ack_data_seen = 1'b0;
+    ack_to_wb     = 1'b0;
+    ack_wb_idx    = '0;
+    ack_expected  = 1'b0;
+    ack_taken     = 1'b0;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      if (ack_select[index]) begin
+        ack_pending |= pending_q[index];
+        ack_data_seen |= data_seen_q[index];
+        ack_to_wb |= to_wb_q[index];
+        ack_wb_idx |= wb_idx_q[index];
+        ack_expected |= compack_expected_i[index];
+        ack_taken |= compack_taken_q[index];
+      end
+    end
+  end
 
   // Check the ack against its snoop or CompAck
   assign snoop_ack_good = ack_valid_q && ack_is_snoop && |(ack_pending & ack_core_bit);
-  assign compack_good = ack_valid_q && ack_is_compack && ack_id_known &&
-      compack_expected_i[ack_trk] && !compack_taken_q[ack_trk];
+  assign compack_good = ack_valid_q && ack_is_compack && ack_expected && !ack_taken;
   assign ack_bad = ack_valid_q && !snoop_ack_good && !compack_good;
   assign ack_last = snoop_ack_good && ((ack_pending & ~ack_core_bit) == '0);
 
   // Route ack data by the snoop's destination
-  assign lb_ack_valid_o = ack_has_data && ((snoop_ack_good && !to_wb_q[ack_trk]) || compack_good);
+  assign lb_ack_valid_o = ack_has_data && ((snoop_ack_good && !ack_to_wb) || compack_good);
   assign lb_ack_trk_o = ack_trk;
   assign lb_ack_data_o = ack_q.data;
   assign lb_ack_poison_o = ack_q.poison;
 
-  assign wb_ack_valid_o = ack_has_data && snoop_ack_good && to_wb_q[ack_trk];
-  assign wb_ack_idx_o = wb_idx_q[ack_trk];
+  assign wb_ack_valid_o = ack_has_data && snoop_ack_good && ack_to_wb;
+  assign wb_ack_idx_o = ack_wb_idx;
   assign wb_ack_data_o = ack_q.data;
   assign wb_ack_poison_o = ack_q.poison;
 
@@ -185,7 +214,7 @@ module kls_directory #(
     if (ack_last) begin
       done_now.valid = 1'b1;
       done_now.kind  = DoneAcks;
-      done_now.data  = data_seen_q[ack_trk] || ack_has_data;
+      done_now.data  = ack_data_seen || ack_has_data;
     end else if (compack_good) begin
       done_now.valid = 1'b1;
       done_now.kind  = DoneCompAck;
@@ -203,16 +232,16 @@ module kls_directory #(
       data_seen_q <= '0;
       to_wb_q     <= '0;
     end else begin
-      if (snoop_ack_good) begin
-        pending_q[ack_trk]   <= ack_pending & ~ack_core_bit;
-        data_seen_q[ack_trk] <= data_seen_q[ack_trk] || ack_has_data;
-      end
-
-      if (snp_send_valid_i) begin
-        pending_q[snp_send_trk_i]   <= snp_send_targets_i;
-        data_seen_q[snp_send_trk_i] <= 1'b0;
-        to_wb_q[snp_send_trk_i]     <= snp_send_to_wb_i;
-        wb_idx_q[snp_send_trk_i]    <= snp_send_wb_idx_i;
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        if (snp_send_valid_i && 32'(snp_send_trk_i) == index) begin
+          pending_q[index]   <= snp_send_targets_i;
+          data_seen_q[index] <= 1'b0;
+          to_wb_q[index]     <= snp_send_to_wb_i;
+          wb_idx_q[index]    <= snp_send_wb_idx_i;
+        end else if (snoop_ack_good && ack_select[index]) begin
+          pending_q[index]   <= ack_pending & ~ack_core_bit;
+          data_seen_q[index] <= ack_data_seen || ack_has_data;
+        end
       end
     end
   end
@@ -226,7 +255,7 @@ module kls_directory #(
     end else begin
       for (int unsigned index = 0; index < Trackers; index++) begin
         compack_taken_q[index] <= compack_expected_i[index] &&
-            (compack_taken_q[index] || (compack_good && 32'(ack_trk) == index));
+            (compack_taken_q[index] || (compack_good && ack_select[index]));
       end
     end
   end

@@ -120,7 +120,9 @@ module kls_rsp_out #(
   logic                           rsp_out_valid_q;
   core_rsp_t                      rsp_out_q;
 
-  // Buffer hit data that cannot go straight out
+  // Buffer hit data that cannot go straight out.
+  // Lines and their response fields sit in two FIFOs pushed and popped together, because one FIFO
+  // of whole transfers would pass the library's 4,096-bit flip-flop limit.
   assign hit_info_push = '{
           poison: hit_poison_i,
           tracker: hit_trk_i,
