@@ -70,7 +70,7 @@ apb_*                    \-     APB4 slave (psel, penable, pwrite, paddr[15:0], 
 irq_o                    out    interrupt, level, active high
 =======================  =====  ==========================================================
 
-Every valid-ready channel follows the AXI rules: a transfer happens in a cycle where valid and ready are both high, a sender never withdraws valid or changes the payload before the transfer, and a sender never waits for ready before raising valid.
+Every valid-ready channel follows the AXI rules: a transfer happens in a cycle where valid and ready are both high, a sender never withdraws valid or changes the payload before the transfer, and a sender never waits for ready before raising valid. The request channels, whose ready has one bit per partition, are the one exception (see Ingress limits and arbitration).
 
 Core request channel
 ~~~~~~~~~~~~~~~~~~~~
@@ -97,7 +97,7 @@ Evict             4      notice that a clean line was dropped
 
 Another code is an error: the request is accepted and dropped, and ``ErrBadOpcode`` is logged.
 
-``core_req_ready_o[s]`` has one bit per partition. A request transfers when ``core_req_valid_i[s]`` is high and the ready bit of the request's ``part`` field is high, so a request of one partition never waits behind another partition's flow control. The ready bits are registered. They are low during reset, during the initialization sweep and until software sets the enable bit, and afterwards they fall only when the partition has used its ingress entries (see the ingress limits below).
+``core_req_ready_o[s]`` has one bit per partition. A request transfers when ``core_req_valid_i[s]`` is high and the ready bit of the request's ``part`` field is high, so a request of one partition never waits behind another partition's flow control. The ready bits are registered. They are low during reset, during the initialization sweep and until software sets the enable bit, and afterwards they follow the ingress limits below.
 
 Core write data channel
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -319,9 +319,50 @@ The following cases arise where requests meet on one line or resource:
 Ingress limits and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each partition has a reserved number of ingress entries and a cap (partition registers). A partition's ready bit is high when, after this cycle's transfers on both request channels, it holds fewer entries than its reserved number, or fewer than its cap while shared entries remain that no other partition's reservation needs. The 64 entries are never exceeded, even when a core request and an I/O request transfer in one cycle.
+Each partition has its own ready bit on each request channel, so that the sender can offer a request of a partition whose ready bit is high. On the two request channels, and only there, the sender may replace or withdraw a request while the ready bit of its partition is low. A partition whose requests cannot be admitted therefore never blocks the requests of other partitions at the port. The ready bits are computed from the buffer state after this cycle's transfers on both request channels, so the 64 entries are never exceeded. A ready bit can also fall because other partitions took shared entries (see below).
 
-A request is admitted when its partition holds a tracker credit. A partition may use its reserved trackers and, up to its maximum, any tracker not reserved by another partition. One tracker is kept for maintenance. The arbiter grants one admission per cycle by weighted deficit round robin over partitions whose oldest request is eligible. A partition whose queue was empty is served ahead of the round once per quantum, so an idle partition's first request is granted within 16 cycles. Backlogged partitions share grants in proportion to their weights.
+The per-partition fields named here are described in the register map (``PART_ENTRIES``, ``PART_TRACKERS``, ``PART_WEIGHT``).
+
+Request buffer entries
+^^^^^^^^^^^^^^^^^^^^^^
+
+The 64 request buffer entries of a slice are split into the reserves of all partitions and a
+shared rest. A request of partition *p* takes one of *p*'s reserved entries while any is free,
+and a shared entry otherwise. A partition never holds more than ``PART_ENTRIES.MAX`` entries,
+and it is offered a shared entry only while it holds fewer shared entries than remain free.
+This threshold keeps partitions that are served slowly from filling the shared rest, so every
+backlogged partition keeps requests queued. A partition alone can therefore use its reserve and
+about half of the shared rest. The threshold is tested once per cycle, before that cycle's
+arrivals, so a core and an I/O request arriving together can take a partition one entry past
+it. An entry that a request leaves becomes available to new requests two cycles later.
+
+A slice opens the core request port of a partition when one more request fits, and the I/O
+request port only when two fit, because both can arrive in the same cycle. Note that a
+partition with ``PART_ENTRIES.MAX`` below 2 never receives I/O requests. The reserves of all
+partitions should add up to at most 64. When they add up to more, there is no shared rest and
+the buffer is still never overrun.
+
+Trackers
+^^^^^^^^
+
+One tracker of every slice is kept for maintenance. The rest are split the same way as the
+buffer entries: a partition uses its reserved trackers first and then, up to
+``PART_TRACKERS.MAX``, trackers of the shared rest. A partition whose ``RESERVED`` field is 0
+depends on the shared rest alone, so the reserves of all partitions together must leave at
+least one tracker of the shared rest (at most 46 with 48 trackers). Otherwise such a
+partition is never admitted.
+
+Admission order
+^^^^^^^^^^^^^^^
+
+Every slice admits at most one request per cycle, by weighted deficit round robin over the
+partitions whose oldest request has a tracker available. Within one partition, requests are
+admitted in the order in which they arrived, and a core request arriving in the same cycle as
+an I/O request of the same partition comes first. A backlogged partition receives
+``WEIGHT`` admissions per round. A turn that a backlogged partition loses while it has no tracker
+available is kept for later, up to two rounds' worth. A partition whose queue was empty is
+admitted ahead of the round once per round, and that admission is charged to its deficit
+like any other.
 
 Reset and initialization
 ------------------------

@@ -310,46 +310,11 @@ cache open to it. A change takes effect in the cycle after the write, including 
      - own bit only
      - Bit *t* lets I/O writes of this partition stash into partition *t*.
 
-Request buffer entries
-~~~~~~~~~~~~~~~~~~~~~~
+Request buffer entries, trackers and admission order
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The 64 request buffer entries of a slice are split into the reserves of all partitions and a
-shared rest. A request of partition *p* takes one of *p*'s reserved entries while any is free,
-and a shared entry otherwise. A partition never holds more than ``PART_ENTRIES.MAX`` entries,
-and it is offered a shared entry only while it holds fewer shared entries than remain free.
-This threshold keeps partitions that are served slowly from filling the shared rest, so every
-backlogged partition keeps requests queued. A partition alone can therefore use its reserve and
-about half of the shared rest. The threshold is tested once per cycle, before that cycle's
-arrivals, so a core and an I/O request arriving together can take a partition one entry past
-it. An entry that a request leaves becomes available to new requests two cycles later.
-
-A slice opens the core request port of a partition when one more request fits, and the I/O
-request port only when two fit, because both can arrive in the same cycle. Note that a
-partition with ``PART_ENTRIES.MAX`` below 2 never receives I/O requests. The reserves of all
-partitions should add up to at most 64. When they add up to more, there is no shared rest and
-the buffer is still never overrun.
-
-Trackers
-~~~~~~~~
-
-One tracker of every slice is kept for maintenance. The rest are split the same way as the
-buffer entries: a partition uses its reserved trackers first and then, up to
-``PART_TRACKERS.MAX``, trackers of the shared rest. A partition whose ``RESERVED`` field is 0
-depends on the shared rest alone, so the reserves of all partitions together must leave at
-least one tracker of the shared rest (at most 46 with 48 trackers). Otherwise such a
-partition is never admitted.
-
-Admission order
-~~~~~~~~~~~~~~~
-
-Every slice admits at most one request per cycle, by weighted deficit round robin over the
-partitions whose oldest request has a tracker available. Within one partition, requests are
-admitted in the order in which they arrived, and a core request arriving in the same cycle as
-an I/O request of the same partition comes first. A backlogged partition receives
-``WEIGHT`` admissions per round. A turn that a backlogged partition loses while it has no tracker
-available is kept for later, up to two rounds' worth. A partition whose queue was empty is
-admitted ahead of the round once per round, and that admission is charged to its deficit
-like any other.
+The rules by which these fields share the request buffer and the trackers, and the admission
+order, are given in the interface specification (section Ingress limits and arbitration).
 
 Slice status
 ------------
