@@ -17,8 +17,9 @@ VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 
 include syn/asap7.mk
 include tools/tools.mk
+include tools/cocotb.mk
 
-.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator sim-cocotb py-test mutants \
+.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator py-test mutants \
   sim-sv-build sim-sv-verilator-build
 
 all: lint elab test
@@ -76,9 +77,6 @@ sim-sv-verilator:
 py-test:
 	@python3 -m pytest -q -p no:cacheprovider $(FILELIST)
 
-sim-cocotb:
-	@rm -f $(OUTDIR)/results.xml
-	@$(SIM_COCOTB_CMD)
 
 # Units whose mutant rows run, extended in the landing where a unit's own tests first pass
 MUTANT_UNITS := lib

@@ -19,9 +19,12 @@ ROOT = Path(__file__).resolve().parent.parent
 TARGETS = {
     "sv": "sim-sv",
     "sv-verilator": "sim-sv-verilator",
-    "cocotb": "sim-cocotb",
+    "cocotb": "sim-cocotb-tb",
+    "cocotb-verilator": "sim-cocotb-verilator",
+    "cocotb-random-init": "sim-cocotb-random-init",
     "pytest": "py-test",
 }
+COCOTB_KINDS = {"cocotb", "cocotb-verilator", "cocotb-random-init"}
 DEFAULT_TIMEOUT = 900
 
 
@@ -75,9 +78,9 @@ def parse_list(path):
         if not seed.isdigit():
             errors.append(f"{path}:{number}: seed '{seed}' is not a number")
             continue
-        if kind == "cocotb" and "module" not in options:
+        if kind in COCOTB_KINDS and "module" not in options:
             errors.append(f"{path}:{number}: a cocotb test needs module=PATH")
-        unknown = set(options) - {"module", "timeout"}
+        unknown = set(options) - {"module", "timeout", "testcase"}
         if unknown:
             errors.append(f"{path}:{number}: unknown options {sorted(unknown)}")
         if any(test.name == name for test in tests):
@@ -121,9 +124,11 @@ def run_test(test, make):
         f"SEED={test.seed}",
         f"OUTDIR={outdir.relative_to(ROOT)}",
     ]
-    if test.kind == "cocotb":
+    if test.kind in COCOTB_KINDS:
         module = Path(test.options["module"])
         command += [f"MODULE={module.stem}", f"MODULE_DIR={module.parent}"]
+        if "testcase" in test.options:
+            command.append(f"TESTCASE={test.options['testcase']}")
     timeout = int(test.options.get("timeout", DEFAULT_TIMEOUT))
     start = time.monotonic()
     with log.open("w") as handle:
@@ -143,7 +148,7 @@ def run_test(test, make):
         return Result(test, False, f"timed out after {timeout} s", seconds, log)
     if code != 0:
         return Result(test, False, f"exit code {code}", seconds, log)
-    if test.kind == "cocotb":
+    if test.kind in COCOTB_KINDS:
         reason = read_cocotb_results(outdir / "results.xml")
         if reason:
             return Result(test, False, reason, seconds, log)

@@ -11,21 +11,6 @@ SIM_SV_CMD = $(SIM) sim -f $(MACRO_MODELS_F) -f $(FILELIST) --top $(TOP) --seed 
 # Simulator, elaboration only
 SIM_SV_BUILD_CMD = $(SIM) elab -f $(MACRO_MODELS_F) -f $(FILELIST) --top $(TOP)
 
-# Simulator, cocotb testbench
-# A failed cocotb test still exits 0 here, so the caller reads the results file.
-COCOTB_VPI = $(shell cocotb-config --lib-name-path vpi icarus)
-COCOTB_GPI_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)
-SIM_COCOTB_CMD = \
-  COCOTB_TEST_MODULES=$(MODULE) \
-  COCOTB_TOPLEVEL=$(TOP) \
-  COCOTB_RANDOM_SEED=$(SEED) \
-  COCOTB_RESULTS_FILE=$(abspath $(OUTDIR))/results.xml \
-  PYGPI_PYTHON_BIN=$(shell cocotb-config --python-bin) \
-  GPI_USERS="$(COCOTB_GPI_USERS)" \
-  PYTHONPATH=$(abspath $(MODULE_DIR))$(if $(PYTHONPATH),:$(PYTHONPATH)) \
-  $(SIM) sim -f $(MACRO_MODELS_F) -f $(FILELIST) --top $(TOP) --seed $(SEED) \
-    --timescale 1ns/1ps -vpi $(COCOTB_VPI)
-
 # Synthesis front end: refuse latches, loops, undriven and multiply driven nets
 # The macro models are read as trusted text and the macros stay black boxes.
 elab_cmd = $(SYNTH) lint --rules chip --no-latches \

@@ -488,6 +488,8 @@ class SpecSlice:
         way = self.victim(line, request.part)
         if way is None:
             value = yield from self.read_memory(tracker, line)
+            if request.opcode == CoreOp.READ_SHARED:
+                resp = DataResp.DATA_SHARED
             self.send_data(core, request, resp, value, no_alloc=1)
             yield from self.wait(lambda: request.compack is not None)
             kind, data = request.compack

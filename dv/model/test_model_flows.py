@@ -123,7 +123,7 @@ def test_no_alloc_reads():
     bench.model.set_partition(1, way_mask=0)
     bench.model.config_settled()
     bench.req(4, 1, CoreOp.READ_SHARED, LINE, part=1)
-    bench.data(4, 1, 3, DataResp.DATA_EXCLUSIVE, LINE, no_alloc=1)
+    bench.data(4, 1, 3, DataResp.DATA_SHARED, LINE, no_alloc=1)
     bench.compack(3, 4)
     bench.req(4, 2, CoreOp.READ_UNIQUE, LINE, part=1)
     bench.data(4, 2, 3, DataResp.DATA_UNIQUE, LINE, no_alloc=1)

@@ -520,6 +520,9 @@ class CacheModel:
         self._bind(slice_index, request, data["tracker"])
         self._take_effect(slice_index, request)
         responses, snoop_op, targets, final = self._expected(request)
+        # A ReadShared served without allocation is answered DataShared (Outcomes)
+        if data["no_alloc"] and request.opcode == CoreOp.READ_SHARED and not request.prior.present:
+            responses = {("data", int(DataResp.DATA_SHARED))}
         kind = ("data", data["resp"])
         names = sorted(DataResp(code).name if tag == "data" else CoreRsp(code).name
                        for tag, code in responses)
