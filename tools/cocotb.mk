@@ -1,9 +1,7 @@
 # Cocotb runs of the top-level testbench, on the simulator and on Verilator
-#
-# The caller sets MODULE (test module name), MODULE_DIR, TOP, FILELIST, SEED
-# and OUTDIR, as for sim-cocotb. TESTCASE optionally selects test cases by a
-# regular expression. A failed cocotb test still exits 0 on both simulators,
-# so the caller reads $(OUTDIR)/results.xml.
+
+# A failed cocotb test still exits 0 on both simulators, so the caller reads
+# $(OUTDIR)/results.xml. TESTCASE selects test cases by a regular expression.
 
 COCOTB_LIB_DIR = $(shell cocotb-config --lib-dir)
 COCOTB_SHARE = $(shell cocotb-config --share)
@@ -48,7 +46,7 @@ sim-cocotb-tb:
 sim-cocotb-random-init:
 	@mkdir -p $(OUTDIR)
 	@rm -f $(OUTDIR)/results.xml
-	@$(TB_COCOTB_ENV) $(TB_COCOTB_POPPY_RANDOM)
+	@$(TB_COCOTB_ENV) KLS_TB_RANDOM_INIT=1 $(TB_COCOTB_POPPY_RANDOM)
 
 sim-cocotb-verilator:
 	@mkdir -p $(OUTDIR)
