@@ -1,0 +1,27 @@
+"""Cocotb environment of the small build"""
+
+from .build import (
+    CORES,
+    PARTITIONS,
+    SETS,
+    SLICES,
+    WAYS,
+    Ack,
+    CoreOp,
+    DataResp,
+    DirMode,
+    Err,
+    EventKind,
+    Rsp,
+    SnpOp,
+    cluster_of,
+)
+from .core import EXCLUSIVE, MODIFIED, SHARED
+from .env import Env, TestFailure, Traffic
+from .slice_hash import line_in, slice_of
+
+__all__ = [
+    "CORES", "PARTITIONS", "SETS", "SLICES", "WAYS", "Ack", "CoreOp", "DataResp", "DirMode", "Err",
+    "EventKind", "Rsp", "SnpOp", "cluster_of", "EXCLUSIVE", "MODIFIED", "SHARED", "Env", "TestFailure",
+    "Traffic", "line_in", "slice_of",
+]

@@ -1,0 +1,2 @@
+-f rtl/kls_llc_small.f
+dv/tb/kls_tb_small.sv
