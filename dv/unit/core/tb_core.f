@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/kls_pkg.sv
+rtl/kls_core_pkg.sv
+-f rtl/lib/kls_lib.f
+rtl/top/kls_llc_small_pkg.sv
+rtl/kls_partition.sv
+rtl/kls_dir_decide.sv
+rtl/kls_tag_arrays.sv
+rtl/kls_tag_hazard.sv
+rtl/kls_tag_pipe.sv
+rtl/kls_tracker.sv
+rtl/kls_core.sv
+dv/unit/core/tb_core.sv

@@ -1,0 +1,426 @@
+// Slice core: trackers and tag pipeline
+`include "kls_types.svh"
+`include "kls_core_types.svh"
+
+module kls_core #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type core_wdata_t = logic,
+    parameter type event_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration
+    input logic enable_i,
+    input logic [kls_core_pkg::part_cfg_width(
+Cfg.ways, Cfg.partitions
+)-1:0] part_cfg_i[Cfg.partitions],
+    output logic [Cfg.partitions-1:0][15:0] occupancy_o,
+
+    // Ingress
+    output logic free_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] free_tracker_o,
+    input logic admit_valid_i,
+    input logic [kls_core_pkg::admit_width(
+kls_pkg::tracker_width(
+Cfg
+),
+kls_pkg::line_addr_width(
+Cfg
+),
+kls_pkg::core_width(
+Cfg
+),
+kls_pkg::part_width(
+Cfg
+),
+Cfg.txn_id_width
+)-1:0] admit_i,
+    output logic retire_valid_o,
+    output logic [kls_pkg::part_width(Cfg)-1:0] retire_part_o,
+
+    // Initialization sweep
+    input  logic                               init_valid_i,
+    input  logic [kls_pkg::set_width(Cfg)-1:0] init_set_i,
+    output logic                               init_ready_o,
+
+    // Data array
+    output logic                                                       da_req_o,
+    output logic                                                       da_we_o,
+    output logic [kls_pkg::set_width(Cfg)+kls_pkg::way_width(Cfg)-1:0] da_row_o,
+    output logic [                             kls_pkg::LineWidth-1:0] da_wdata_o,
+    input  logic [                             kls_pkg::LineWidth-1:0] da_rdata_i,
+    input  logic                                                       da_corrected_i,
+    input  logic [                          kls_pkg::BeatsPerLine-1:0] da_uncorrectable_i,
+
+    // Line buffers
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] lb_pipe_trk_o,
+    input  logic [         kls_pkg::LineWidth-1:0] lb_pipe_data_i,
+    input  logic [      kls_pkg::BeatsPerLine-1:0] lb_pipe_poison_i,
+    output logic                                   lb_wdata_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] lb_wdata_trk_o,
+    output logic [         kls_pkg::LineWidth-1:0] lb_wdata_o,
+    output logic [      kls_pkg::BeatsPerLine-1:0] lb_wpoison_o,
+
+    // Core write data
+    input  logic        core_wdata_valid_i,
+    input  core_wdata_t core_wdata_i,
+    output logic        core_wdata_ready_o,
+
+    // Memory port
+    output logic                                               mem_rd_valid_o,
+    output logic [            kls_pkg::tracker_width(Cfg)-1:0] mem_rd_trk_o,
+    output logic [          kls_pkg::line_addr_width(Cfg)-1:0] mem_rd_addr_o,
+    input  logic                                               mem_rd_done_valid_i,
+    input  logic [            kls_pkg::tracker_width(Cfg)-1:0] mem_rd_done_trk_i,
+    input  logic                                               mem_rd_done_error_i,
+    input  logic                                               wb_avail_evict_i,
+    input  logic                                               wb_avail_other_i,
+    output logic                                               wb_alloc_valid_o,
+    output logic                                               wb_alloc_evict_o,
+    output logic [          kls_pkg::line_addr_width(Cfg)-1:0] wb_alloc_addr_o,
+    input  logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_alloc_idx_i,
+    output logic                                               wb_fill_valid_o,
+    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_fill_idx_o,
+    output logic [                     kls_pkg::LineWidth-1:0] wb_fill_data_o,
+    output logic [                  kls_pkg::BeatsPerLine-1:0] wb_fill_poison_o,
+    output logic                                               wb_lb_valid_o,
+    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_lb_idx_o,
+    output logic [            kls_pkg::tracker_width(Cfg)-1:0] wb_lb_trk_o,
+    output logic                                               wb_commit_valid_o,
+    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_commit_idx_o,
+    output logic                                               wb_commit_write_o,
+    input  logic                                               wb_freed_i,
+    output logic [          kls_pkg::line_addr_width(Cfg)-1:0] cmp_addr_o,
+    input  logic                                               cmp_wb_hit_i,
+    input  logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] cmp_wb_idx_i,
+    input  logic [                     Cfg.pending_writes-1:0] cmp_pw_vec_i,
+    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_rd_idx_o,
+    input  logic [                     kls_pkg::LineWidth-1:0] wb_rd_data_i,
+    input  logic [                  kls_pkg::BeatsPerLine-1:0] wb_rd_poison_i,
+    input  logic                                               pw_done_valid_i,
+    input  logic [kls_pkg::clog2_min1(Cfg.pending_writes)-1:0] pw_done_idx_i,
+
+    // Directory
+    input  logic                                                       snp_avail_i,
+    output logic                                                       snp_send_valid_o,
+    output kls_pkg::snp_op_e                                           snp_send_op_o,
+    output logic             [      kls_pkg::line_addr_width(Cfg)-1:0] snp_send_addr_o,
+    output logic             [                          Cfg.cores-1:0] snp_send_targets_o,
+    output logic             [        kls_pkg::tracker_width(Cfg)-1:0] snp_send_trk_o,
+    output logic                                                       snp_send_to_wb_o,
+    output logic             [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] snp_send_wb_idx_o,
+    input  logic                                                       acks_done_valid_i,
+    input  logic             [        kls_pkg::tracker_width(Cfg)-1:0] acks_done_trk_i,
+    input  logic                                                       acks_done_data_i,
+    input  logic                                                       compack_valid_i,
+    input  logic             [        kls_pkg::tracker_width(Cfg)-1:0] compack_trk_i,
+    input  logic                                                       compack_data_i,
+    output logic             [                       Cfg.trackers-1:0] compack_expected_o,
+
+    // Responses
+    input  logic                                                  data_avail_i,
+    input  logic                                                  rsp_avail_i,
+    output logic                                                  data_reserve_o,
+    output logic                                                  rsp_reserve_o,
+    output logic                                                  hit_valid_o,
+    output kls_pkg::core_data_e                                   hit_resp_o,
+    output logic                                                  hit_no_alloc_o,
+    output logic                [   kls_pkg::core_width(Cfg)-1:0] hit_core_o,
+    output logic                [           Cfg.txn_id_width-1:0] hit_txn_o,
+    output logic                [kls_pkg::tracker_width(Cfg)-1:0] hit_trk_o,
+    output logic                [         kls_pkg::LineWidth-1:0] hit_data_o,
+    output logic                [      kls_pkg::BeatsPerLine-1:0] hit_poison_o,
+    output logic                                                  rsp_valid_o,
+    output kls_pkg::core_rsp_e                                    rsp_type_o,
+    output logic                [   kls_pkg::core_width(Cfg)-1:0] rsp_core_o,
+    output logic                [           Cfg.txn_id_width-1:0] rsp_txn_o,
+    output logic                [kls_pkg::tracker_width(Cfg)-1:0] rsp_trk_o,
+    output logic                                                  pull_valid_o,
+    output logic                [   kls_pkg::core_width(Cfg)-1:0] pull_core_o,
+    output logic                [           Cfg.txn_id_width-1:0] pull_txn_o,
+    output logic                [kls_pkg::tracker_width(Cfg)-1:0] pull_trk_o,
+    input  logic                                                  pull_ready_i,
+    output logic                                                  miss_valid_o,
+    output kls_pkg::core_data_e                                   miss_resp_o,
+    output logic                                                  miss_no_alloc_o,
+    output logic                [   kls_pkg::core_width(Cfg)-1:0] miss_core_o,
+    output logic                [           Cfg.txn_id_width-1:0] miss_txn_o,
+    output logic                [kls_pkg::tracker_width(Cfg)-1:0] miss_trk_o,
+    input  logic                                                  miss_ready_i,
+
+    // Events and errors
+    output logic                                        event_valid_o,
+    output event_t                                      event_o,
+    output logic                                        error_valid_o,
+    output kls_pkg::err_e                               error_o,
+    output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o,
+    output logic          [kls_pkg::way_width(Cfg)-1:0] error_way_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+  `KLS_CORE_TYPES(Cfg)
+
+  issue_t        issue;
+  logic          issue_valid;
+  logic          issue_ready;
+  line_addr_t    cmp_line;
+  set_t          cmp_set;
+  trk_vec_t      cmp_victim;
+  way_mask_t     cmp_held;
+  logic          retire_valid;
+  trk_t          retire_trk;
+  logic          report_valid;
+  report_t       report;
+  logic          s5_valid;
+  trk_t          s5_trk;
+  logic          tracker_error_valid;
+  kls_pkg::err_e tracker_error;
+  logic          tag_error_valid;
+  kls_pkg::err_e tag_error;
+  way_t          tag_error_way;
+  logic          data_error_valid;
+  kls_pkg::err_e data_error;
+  way_t          data_error_way;
+  set_t          pipe_error_set;
+
+  kls_tracker #(
+      .Cfg          (Cfg),
+      .core_wdata_t (core_wdata_t),
+      .admit_port_t (admit_t),
+      .issue_port_t (issue_t),
+      .report_port_t(report_t)
+  ) u_tracker (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .free_valid_o       (free_valid_o),
+      .free_tracker_o     (free_tracker_o),
+      .admit_valid_i      (admit_valid_i),
+      .admit_i            (admit_t'(admit_i)),
+      .retire_valid_o     (retire_valid),
+      .retire_part_o      (retire_part_o),
+      .retire_trk_o       (retire_trk),
+      .issue_valid_o      (issue_valid),
+      .issue_o            (issue),
+      .issue_ready_i      (issue_ready),
+      .cmp_line_i         (cmp_line),
+      .cmp_set_i          (cmp_set),
+      .cmp_victim_o       (cmp_victim),
+      .cmp_held_o         (cmp_held),
+      .report_valid_i     (report_valid),
+      .report_i           (report),
+      .s5_valid_i         (s5_valid),
+      .s5_trk_i           (s5_trk),
+      .rsp_avail_i        (rsp_avail_i),
+      .data_avail_i       (data_avail_i),
+      .wb_avail_evict_i   (wb_avail_evict_i),
+      .wb_avail_other_i   (wb_avail_other_i),
+      .snp_avail_i        (snp_avail_i),
+      .core_wdata_valid_i (core_wdata_valid_i),
+      .core_wdata_i       (core_wdata_i),
+      .core_wdata_ready_o (core_wdata_ready_o),
+      .lb_wdata_valid_o   (lb_wdata_valid_o),
+      .lb_wdata_trk_o     (lb_wdata_trk_o),
+      .lb_wdata_o         (lb_wdata_o),
+      .lb_wpoison_o       (lb_wpoison_o),
+      .mem_rd_done_valid_i(mem_rd_done_valid_i),
+      .mem_rd_done_trk_i  (mem_rd_done_trk_i),
+      .mem_rd_done_error_i(mem_rd_done_error_i),
+      .wb_lb_valid_o      (wb_lb_valid_o),
+      .wb_lb_idx_o        (wb_lb_idx_o),
+      .wb_lb_trk_o        (wb_lb_trk_o),
+      .wb_commit_valid_o  (wb_commit_valid_o),
+      .wb_commit_idx_o    (wb_commit_idx_o),
+      .wb_commit_write_o  (wb_commit_write_o),
+      .pw_done_valid_i    (pw_done_valid_i),
+      .pw_done_idx_i      (pw_done_idx_i),
+      .wb_freed_i         (wb_freed_i),
+      .acks_done_valid_i  (acks_done_valid_i),
+      .acks_done_trk_i    (acks_done_trk_i),
+      .acks_done_data_i   (acks_done_data_i),
+      .compack_valid_i    (compack_valid_i),
+      .compack_trk_i      (compack_trk_i),
+      .compack_data_i     (compack_data_i),
+      .compack_expected_o (compack_expected_o),
+      .pull_valid_o       (pull_valid_o),
+      .pull_core_o        (pull_core_o),
+      .pull_txn_o         (pull_txn_o),
+      .pull_trk_o         (pull_trk_o),
+      .pull_ready_i       (pull_ready_i),
+      .miss_valid_o       (miss_valid_o),
+      .miss_resp_o        (miss_resp_o),
+      .miss_no_alloc_o    (miss_no_alloc_o),
+      .miss_core_o        (miss_core_o),
+      .miss_txn_o         (miss_txn_o),
+      .miss_trk_o         (miss_trk_o),
+      .miss_ready_i       (miss_ready_i),
+      .error_valid_o      (tracker_error_valid),
+      .error_o            (tracker_error)
+  );
+
+  kls_tag_pipe #(
+      .Cfg          (Cfg),
+      .issue_port_t (issue_t),
+      .report_port_t(report_t),
+      .event_t      (event_t)
+  ) u_pipe (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .part_cfg_i        (part_cfg_i),
+      .occupancy_o       (occupancy_o),
+      .init_valid_i      (init_valid_i),
+      .init_set_i        (init_set_i),
+      .init_ready_o      (init_ready_o),
+      .issue_valid_i     (issue_valid),
+      .issue_i           (issue),
+      .issue_ready_o     (issue_ready),
+      .trk_cmp_line_o    (cmp_line),
+      .trk_cmp_set_o     (cmp_set),
+      .trk_cmp_victim_i  (cmp_victim),
+      .trk_cmp_held_i    (cmp_held),
+      .retire_valid_i    (retire_valid),
+      .retire_trk_i      (retire_trk),
+      .report_valid_o    (report_valid),
+      .report_o          (report),
+      .s5_valid_o        (s5_valid),
+      .s5_trk_o          (s5_trk),
+      .da_req_o          (da_req_o),
+      .da_we_o           (da_we_o),
+      .da_row_o          (da_row_o),
+      .da_wdata_o        (da_wdata_o),
+      .da_rdata_i        (da_rdata_i),
+      .da_corrected_i    (da_corrected_i),
+      .da_uncorrectable_i(da_uncorrectable_i),
+      .lb_pipe_trk_o     (lb_pipe_trk_o),
+      .lb_pipe_data_i    (lb_pipe_data_i),
+      .lb_pipe_poison_i  (lb_pipe_poison_i),
+      .mem_rd_valid_o    (mem_rd_valid_o),
+      .mem_rd_trk_o      (mem_rd_trk_o),
+      .mem_rd_addr_o     (mem_rd_addr_o),
+      .wb_avail_evict_i  (wb_avail_evict_i),
+      .wb_avail_other_i  (wb_avail_other_i),
+      .wb_alloc_valid_o  (wb_alloc_valid_o),
+      .wb_alloc_evict_o  (wb_alloc_evict_o),
+      .wb_alloc_addr_o   (wb_alloc_addr_o),
+      .wb_alloc_idx_i    (wb_alloc_idx_i),
+      .wb_fill_valid_o   (wb_fill_valid_o),
+      .wb_fill_idx_o     (wb_fill_idx_o),
+      .wb_fill_data_o    (wb_fill_data_o),
+      .wb_fill_poison_o  (wb_fill_poison_o),
+      .cmp_addr_o        (cmp_addr_o),
+      .cmp_wb_hit_i      (cmp_wb_hit_i),
+      .cmp_wb_idx_i      (cmp_wb_idx_i),
+      .cmp_pw_vec_i      (cmp_pw_vec_i),
+      .wb_rd_idx_o       (wb_rd_idx_o),
+      .wb_rd_data_i      (wb_rd_data_i),
+      .wb_rd_poison_i    (wb_rd_poison_i),
+      .pw_done_valid_i   (pw_done_valid_i),
+      .pw_done_idx_i     (pw_done_idx_i),
+      .wb_freed_i        (wb_freed_i),
+      .snp_avail_i       (snp_avail_i),
+      .snp_send_valid_o  (snp_send_valid_o),
+      .snp_send_op_o     (snp_send_op_o),
+      .snp_send_addr_o   (snp_send_addr_o),
+      .snp_send_targets_o(snp_send_targets_o),
+      .snp_send_trk_o    (snp_send_trk_o),
+      .snp_send_to_wb_o  (snp_send_to_wb_o),
+      .snp_send_wb_idx_o (snp_send_wb_idx_o),
+      .data_avail_i      (data_avail_i),
+      .rsp_avail_i       (rsp_avail_i),
+      .data_reserve_o    (data_reserve_o),
+      .rsp_reserve_o     (rsp_reserve_o),
+      .hit_valid_o       (hit_valid_o),
+      .hit_resp_o        (hit_resp_o),
+      .hit_no_alloc_o    (hit_no_alloc_o),
+      .hit_core_o        (hit_core_o),
+      .hit_txn_o         (hit_txn_o),
+      .hit_trk_o         (hit_trk_o),
+      .hit_data_o        (hit_data_o),
+      .hit_poison_o      (hit_poison_o),
+      .rsp_valid_o       (rsp_valid_o),
+      .rsp_type_o        (rsp_type_o),
+      .rsp_core_o        (rsp_core_o),
+      .rsp_txn_o         (rsp_txn_o),
+      .rsp_trk_o         (rsp_trk_o),
+      .event_valid_o     (event_valid_o),
+      .event_o           (event_o),
+      .tag_error_valid_o (tag_error_valid),
+      .tag_error_o       (tag_error),
+      .tag_error_way_o   (tag_error_way),
+      .data_error_valid_o(data_error_valid),
+      .data_error_o      (data_error),
+      .data_error_way_o  (data_error_way),
+      .error_set_o       (pipe_error_set)
+  );
+
+  assign retire_valid_o = retire_valid;
+
+  // Merge the error reports, one a cycle
+  // A pass can report a tag error and a data error together, and a write-data error can come in
+  // the same cycle, so errors wait in a short queue. Errors past a full queue are dropped.
+  typedef struct packed {
+    kls_pkg::err_e code;
+    set_t          set;
+    way_t          way;
+  } error_t;
+
+  localparam int unsigned ErrorSlots = 4;
+  localparam int unsigned ErrorCountWidth = $clog2(ErrorSlots + 1);
+
+  error_t      [                2:0] error_in;
+  logic        [                2:0] error_in_valid;
+  error_t      [     ErrorSlots-1:0] error_queue_q;
+  logic        [ErrorCountWidth-1:0] error_count_q;
+  error_t      [     ErrorSlots-1:0] error_queue;
+  int unsigned                       error_count;
+
+  assign error_in[0] = '{code: tag_error, set: pipe_error_set, way: tag_error_way};
+  assign error_in[1] = '{code: data_error, set: pipe_error_set, way: data_error_way};
+  assign error_in[2] = '{code: tracker_error, set: '0, way: '0};
+  assign error_in_valid = {tracker_error_valid, data_error_valid, tag_error_valid};
+
+  always_comb begin
+    error_queue = error_queue_q;
+    error_count = 32'(error_count_q);
+
+    // Send the oldest
+    if (error_count != 0) begin
+      for (int unsigned slot = 0; slot + 1 < ErrorSlots; slot++) begin
+        error_queue[slot] = error_queue[slot+1];
+      end
+      error_count--;
+    end
+
+    // Append the new ones
+    for (int unsigned source = 0; source < 3; source++) begin
+      if (error_in_valid[source] && error_count < ErrorSlots) begin
+        error_queue[error_count] = error_in[source];
+        error_count++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_queue_q <= '0;
+      error_count_q <= '0;
+    end else begin
+      error_queue_q <= error_queue;
+      error_count_q <= ErrorCountWidth'(error_count);
+    end
+  end
+
+  assign error_valid_o = error_count_q != '0;
+  assign error_o = error_queue_q[0].code;
+  assign error_set_o = error_queue_q[0].set;
+  assign error_way_o = error_queue_q[0].way;
+
+  logic unused_enable;
+  assign unused_enable = enable_i;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(error_count_q) <= ErrorSlots)
+  else $error("kls_core: error queue count %0d", error_count_q);
+`endif
+
+endmodule

@@ -1,0 +1,53 @@
+// Slice core internal types
+`ifndef KLS_CORE_TYPES_SVH
+`define KLS_CORE_TYPES_SVH
+
+// Needs the slice types of the same configuration in scope.
+`define KLS_CORE_TYPES(cfg) \
+  typedef logic [cfg.partitions*(cfg.ways-1)-1:0] repl_row_t; \
+  typedef struct packed { \
+    tag_entry_t [cfg.ways-1:0] tags; \
+    way_mask_t fatal; \
+    repl_row_t repl; \
+    way_mask_t deleted; \
+    logic map_fatal; \
+  } set_row_t; \
+  typedef struct packed { \
+    trk_t tracker; \
+    kls_pkg::pass_e pass; \
+    kls_pkg::req_op_e op; \
+    line_addr_t addr; \
+    core_t core; \
+    part_t part; \
+    txn_t txn; \
+    way_t way; \
+    logic ack_data; \
+    logic first; \
+  } issue_t; \
+  typedef struct packed { \
+    trk_t tracker; \
+    kls_pkg::pass_e pass; \
+    kls_core_pkg::outcome_e outcome; \
+    kls_core_pkg::sleep_e sleep; \
+    trk_t sleep_tracker; \
+    pw_idx_t sleep_pending; \
+    way_t way; \
+    logic hold; \
+    logic victim; \
+    tag_t victim_tag; \
+    logic victim_dirty; \
+    logic victim_wb; \
+    wb_idx_t victim_wb_idx; \
+    logic snoop; \
+    logic snoop_victim; \
+    logic mem_read; \
+    logic fill; \
+    logic compack; \
+    logic miss_send; \
+    kls_pkg::core_data_e miss_resp; \
+    logic no_alloc; \
+    logic other_wb; \
+    wb_idx_t other_wb_idx; \
+  } report_t;
+
+`endif

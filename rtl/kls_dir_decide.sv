@@ -1,0 +1,210 @@
+// Inline directory decision
+`include "kls_types.svh"
+
+module kls_dir_decide #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type entry_t = logic
+) (
+    input kls_pkg::pass_e                                  pass_i,
+    input kls_pkg::req_op_e                                op_i,
+    input logic             [kls_pkg::core_width(Cfg)-1:0] core_i,
+    input logic                                            hit_i,
+    input entry_t                                          entry_i,
+    input logic                                            ack_data_i,
+    input entry_t                                          victim_i,
+
+    // Responses
+    output logic                data_rsp_o,
+    output kls_pkg::core_data_e data_type_o,
+    output logic                data_from_buffer_o,
+    output logic                comp_rsp_o,
+    output kls_pkg::core_rsp_e  comp_type_o,
+    output logic                compack_o,
+
+    // Entry update of the hit way
+    output logic   entry_write_o,
+    output entry_t entry_o,
+    output logic   write_data_o,
+
+    // Snoop of the requested line
+    output logic                             snoop_o,
+    output kls_pkg::snp_op_e                 snoop_op_o,
+    output logic             [Cfg.cores-1:0] snoop_targets_o,
+
+    // Allocation on a read miss
+    output logic                 alloc_o,
+    output logic [Cfg.cores-1:0] victim_targets_o,
+    output logic                 victim_wb_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+
+  localparam int unsigned Cores = Cfg.cores;
+  localparam int unsigned ClusterCores = Cfg.cluster_cores;
+  localparam int unsigned ClusterShift = $clog2(ClusterCores);
+
+  // Cores that an entry may place in private caches
+  function automatic core_vec_t holders(logic valid, kls_pkg::dir_mode_e mode, dir_payload_t dir);
+    core_vec_t cores;
+    cores = '0;
+    if (valid) begin
+      case (mode)
+        kls_pkg::DirOwner: cores[core_t'(dir)] = 1'b1;
+        kls_pkg::DirCluster: begin
+          for (int unsigned core = 0; core < Cores; core++) begin
+            cores[core] = dir[core>>ClusterShift];
+          end
+        end
+        kls_pkg::DirPool: cores = '1;
+        default: cores = '0;
+      endcase
+    end
+    return cores;
+  endfunction
+
+  // Clusters of a core vector
+  function automatic cluster_vec_t clusters_of(core_vec_t cores);
+    cluster_vec_t clusters;
+    clusters = '0;
+    for (int unsigned core = 0; core < Cores; core++) begin
+      clusters[core>>ClusterShift] |= cores[core];
+    end
+    return clusters;
+  endfunction
+
+  core_vec_t  line_holders;
+  core_vec_t  requester;
+  core_vec_t  others;
+  logic       owned_by_requester;
+  tag_entry_t entry;
+  tag_entry_t victim;
+  tag_entry_t updated;
+
+  assign entry = tag_entry_t'(entry_i);
+  assign victim = tag_entry_t'(victim_i);
+  assign line_holders = holders(entry.valid, entry.dir_mode, entry.dir);
+  assign requester = core_vec_t'(1) << core_i;
+  assign others = line_holders & ~requester;
+  assign owned_by_requester = entry.valid && entry.dir_mode == kls_pkg::DirOwner &&
+      core_t'(entry.dir) == core_i;
+
+  // Decide the responses and the new directory state
+  always_comb begin
+    data_rsp_o = 1'b0;
+    data_type_o = kls_pkg::DataShared;
+    data_from_buffer_o = 1'b0;
+    comp_rsp_o = 1'b0;
+    comp_type_o = kls_pkg::RspComp;
+    compack_o = 1'b0;
+    entry_write_o = 1'b0;
+    updated = entry;
+    write_data_o = 1'b0;
+    snoop_o = 1'b0;
+    snoop_op_o = kls_pkg::SnpInvalidate;
+    snoop_targets_o = '0;
+    alloc_o = 1'b0;
+
+    if (pass_i == kls_pkg::PassComplete) begin
+      // Finish after the snoop acks
+      data_rsp_o = 1'b1;
+      compack_o = 1'b1;
+      entry_write_o = 1'b1;
+      data_from_buffer_o = ack_data_i;
+      write_data_o = ack_data_i;
+      if (ack_data_i) begin
+        updated.dirty = 1'b1;
+      end
+      if (op_i == kls_pkg::ReqReadShared) begin
+        data_type_o = kls_pkg::DataShared;
+        updated.dir_mode = kls_pkg::DirCluster;
+        updated.dir = dir_payload_t'(clusters_of(line_holders | requester));
+      end else begin
+        data_type_o = kls_pkg::DataUnique;
+        updated.dir_mode = kls_pkg::DirOwner;
+        updated.dir = dir_payload_t'(core_i);
+      end
+    end else begin
+      case (op_i)
+        kls_pkg::ReqReadShared: begin
+          if (!hit_i) begin
+            alloc_o = 1'b1;
+          end else if (entry.dir_mode == kls_pkg::DirOwner && !owned_by_requester) begin
+            snoop_o = 1'b1;
+            snoop_op_o = kls_pkg::SnpShared;
+            snoop_targets_o = line_holders;
+          end else begin
+            data_rsp_o = 1'b1;
+            compack_o = 1'b1;
+            entry_write_o = 1'b1;
+            case (entry.dir_mode)
+              kls_pkg::DirNone: begin
+                data_type_o = kls_pkg::DataExclusive;
+                updated.dir_mode = kls_pkg::DirOwner;
+                updated.dir = dir_payload_t'(core_i);
+              end
+              kls_pkg::DirOwner: data_type_o = kls_pkg::DataExclusive;
+              default: begin
+                data_type_o = kls_pkg::DataShared;
+                updated.dir_mode = kls_pkg::DirCluster;
+                updated.dir = dir_payload_t'(clusters_of(line_holders | requester));
+              end
+            endcase
+          end
+        end
+        kls_pkg::ReqReadUnique, kls_pkg::ReqCleanUnique: begin
+          if (!hit_i) begin
+            alloc_o = 1'b1;
+          end else if (op_i == kls_pkg::ReqCleanUnique && owned_by_requester) begin
+            comp_rsp_o  = 1'b1;
+            comp_type_o = kls_pkg::RspComp;
+            compack_o   = 1'b1;
+          end else if (others != '0) begin
+            snoop_o = 1'b1;
+            snoop_op_o = kls_pkg::SnpInvalidate;
+            snoop_targets_o = others;
+          end else begin
+            data_rsp_o = 1'b1;
+            data_type_o = kls_pkg::DataUnique;
+            compack_o = 1'b1;
+            entry_write_o = 1'b1;
+            updated.dir_mode = kls_pkg::DirOwner;
+            updated.dir = dir_payload_t'(core_i);
+          end
+        end
+        kls_pkg::ReqWriteBack: begin
+          comp_rsp_o  = 1'b1;
+          comp_type_o = kls_pkg::RspWbComp;
+          if (hit_i && owned_by_requester) begin
+            entry_write_o = 1'b1;
+            write_data_o = 1'b1;
+            updated.dirty = 1'b1;
+            updated.dir_mode = kls_pkg::DirNone;
+            updated.dir = '0;
+          end
+        end
+        kls_pkg::ReqEvict: begin
+          comp_rsp_o  = 1'b1;
+          comp_type_o = kls_pkg::RspWbComp;
+          if (hit_i && owned_by_requester) begin
+            entry_write_o = 1'b1;
+            updated.dir_mode = kls_pkg::DirNone;
+            updated.dir = '0;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign entry_o = entry_t'(updated);
+
+  // Back-invalidate and write back the victim
+  assign victim_targets_o = holders(victim.valid, victim.dir_mode, victim.dir);
+  assign victim_wb_o = victim.valid && (victim.dirty || victim.dir_mode == kls_pkg::DirOwner);
+
+  logic unused_fields;
+  assign unused_fields = ^{victim.stash, victim.poison, victim.part, victim.tag};
+
+
+endmodule

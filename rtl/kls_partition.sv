@@ -1,0 +1,236 @@
+// Partition limits and replacement
+`include "kls_types.svh"
+`include "kls_core_types.svh"
+
+module kls_partition #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [kls_core_pkg::part_cfg_width(
+Cfg.ways, Cfg.partitions
+)-1:0] part_cfg_i[Cfg.partitions],
+
+    // Victim choice at S3
+    input  logic [   kls_pkg::part_width(Cfg)-1:0]                               req_part_i,
+    input  logic [                   Cfg.ways-1:0]                               line_valid_i,
+    input  logic [                   Cfg.ways-1:0][kls_pkg::part_width(Cfg)-1:0] line_part_i,
+    input  logic [                   Cfg.ways-1:0]                               blocked_i,
+    input  logic [Cfg.partitions*(Cfg.ways-1)-1:0]                               repl_i,
+    output logic                                                                 victim_valid_o,
+    output logic [    kls_pkg::way_width(Cfg)-1:0]                               victim_way_o,
+
+    // Replacement update of the requesting partition
+    input  logic                                   touch_valid_i,
+    input  logic [    kls_pkg::way_width(Cfg)-1:0] touch_way_i,
+    output logic [Cfg.partitions*(Cfg.ways-1)-1:0] repl_o,
+
+    // Occupancy
+    input  logic                                      alloc_valid_i,
+    input  logic [kls_pkg::part_width(Cfg)-1:0]       alloc_part_i,
+    input  logic                                      release_valid_i,
+    input  logic [kls_pkg::part_width(Cfg)-1:0]       release_part_i,
+    output logic [          Cfg.partitions-1:0][15:0] occupancy_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+  `KLS_CORE_TYPES(Cfg)
+
+  localparam int unsigned Ways = Cfg.ways;
+  localparam int unsigned Partitions = Cfg.partitions;
+  localparam int unsigned TreeBits = Ways - 1;
+  localparam int unsigned Levels = kls_pkg::way_width(Cfg);
+  localparam int unsigned Nodes = 2 * Ways - 1;
+
+  typedef logic [TreeBits-1:0] tree_t;
+
+  part_cfg_t                        part_cfg          [Partitions];
+
+  logic      [Partitions-1:0][15:0] occupancy_q;
+  logic      [Partitions-1:0][15:0] occupancy_next;
+  logic      [Partitions-1:0][15:0] occupancy;
+  logic      [Partitions-1:0]       at_max;
+  logic      [Partitions-1:0]       protected_part;
+  tree_t                            tree;
+  way_mask_t                        eligible;
+  way_mask_t                        own_lines;
+  way_mask_t                        unprotected_lines;
+  way_mask_t                        candidates;
+  logic      [     Nodes-1:0]       subtree_any;
+
+  // Register the limits the victim choice uses
+  // A configuration write then takes effect one cycle later, and the register inputs need not
+  // reach S3 in the same cycle.
+  way_mask_t [Partitions-1:0]       way_mask_q;
+  logic      [Partitions-1:0][15:0] min_lines_q;
+  logic      [Partitions-1:0][15:0] max_lines_q;
+
+  for (genvar part = 0; part < Partitions; part++) begin : gen_cfg
+    assign part_cfg[part] = part_cfg_t'(part_cfg_i[part]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_mask_q  <= '0;
+      min_lines_q <= '0;
+      max_lines_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < Partitions; part++) begin
+        way_mask_q[part]  <= part_cfg[part].way_mask;
+        min_lines_q[part] <= part_cfg[part].min_lines;
+        max_lines_q[part] <= part_cfg[part].max_lines;
+      end
+    end
+  end
+
+  // Compare occupancy with the limits
+  always_comb begin
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      at_max[part] = occupancy[part] >= max_lines_q[part];
+      protected_part[part] = occupancy[part] <= min_lines_q[part];
+    end
+  end
+
+  // Collect the ways this request may replace
+  always_comb begin
+    eligible = way_mask_q[req_part_i] & ~blocked_i;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      own_lines[way] = line_valid_i[way] && (line_part_i[way] == req_part_i);
+      unprotected_lines[way] = line_valid_i[way] &&
+          (own_lines[way] || !protected_part[line_part_i[way]]);
+    end
+    if (at_max[req_part_i]) begin
+      candidates = eligible & own_lines;
+    end else if ((eligible & ~line_valid_i) != '0) begin
+      candidates = eligible & ~line_valid_i;
+    end else begin
+      candidates = eligible & unprotected_lines;
+    end
+  end
+
+  assign tree = repl_i[req_part_i*TreeBits+:TreeBits];
+
+  // Mark subtrees that hold a candidate
+  always_comb begin
+    subtree_any = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      subtree_any[TreeBits+way] = candidates[way];
+    end
+    for (int node = int'(TreeBits) - 1; node >= 0; node--) begin
+      subtree_any[node] = subtree_any[2*node+1] | subtree_any[2*node+2];
+    end
+  end
+
+  // Walk the tree, turning away from empty subtrees
+  always_comb begin
+    int unsigned node;
+    logic go_right;
+    node = 0;
+    for (int unsigned level = 0; level < Levels; level++) begin
+      go_right = tree[node];
+      if (go_right && !subtree_any[2*node+2]) begin
+        go_right = 1'b0;
+      end else if (!go_right && !subtree_any[2*node+1]) begin
+        go_right = 1'b1;
+      end
+      node = 2 * node + 1 + 32'(go_right);
+    end
+    victim_way_o = way_t'(node - TreeBits);
+  end
+
+  assign victim_valid_o = candidates != '0;
+
+  // Point the tree away from the touched way
+  always_comb begin
+    int unsigned node;
+    logic went_right;
+    tree_t updated;
+    updated = tree;
+    node = 0;
+    for (int unsigned level = 0; level < Levels; level++) begin
+      went_right = touch_way_i[Levels-1-level];
+      updated[node] = !went_right;
+      node = 2 * node + 1 + 32'(went_right);
+    end
+    repl_o = repl_i;
+    if (touch_valid_i) begin
+      repl_o[req_part_i*TreeBits+:TreeBits] = updated;
+    end
+  end
+
+  // Count valid lines per partition
+  // The S3 decision is registered before it reaches the counters, to keep the counter adders off
+  // the S3 path. The limit checks add the registered change back, so they stay exact.
+  logic  alloc_q;
+  part_t alloc_part_q;
+  logic  release_q;
+  part_t release_part_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_part_q <= '0;
+      release_q <= 1'b0;
+      release_part_q <= '0;
+    end else begin
+      alloc_q <= alloc_valid_i;
+      alloc_part_q <= alloc_part_i;
+      release_q <= release_valid_i;
+      release_part_q <= release_part_i;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      logic grow;
+      logic shrink;
+      grow = alloc_q && alloc_part_q == part_t'(part);
+      shrink = release_q && release_part_q == part_t'(part);
+      occupancy_next[part] = occupancy_q[part];
+      if (grow && !shrink) begin
+        occupancy_next[part] = occupancy_q[part] + 16'd1;
+      end else if (shrink && !grow) begin
+        occupancy_next[part] = occupancy_q[part] - 16'd1;
+      end
+    end
+  end
+
+  assign occupancy = occupancy_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupancy_q <= '0;
+    end else begin
+      occupancy_q <= occupancy_next;
+    end
+  end
+
+  assign occupancy_o = occupancy_q;
+
+`ifndef SYNTHESIS
+  if (Ways != (1 << Levels)) begin : gen_ways_check
+    $error("kls_partition: ways must be a power of two");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_valid_o |-> candidates[victim_way_o] && !blocked_i[victim_way_o])
+  else $error("kls_partition: victim way %0d is not a candidate", victim_way_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i && !(release_valid_i && release_part_i == alloc_part_i) |->
+      occupancy[alloc_part_i] < max_lines_q[alloc_part_i])
+  else $error("kls_partition: partition %0d allocates past its maximum", alloc_part_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i && !(alloc_valid_i && release_part_i == alloc_part_i) |->
+      occupancy[release_part_i] != '0)
+  else $error("kls_partition: partition %0d occupancy underflow", release_part_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {alloc_valid_i, release_valid_i, touch_valid_i}
+  ))
+  else $error("kls_partition: unknown control input");
+`endif
+
+endmodule

@@ -1,0 +1,120 @@
+// S3 hazard and resource check
+`include "kls_types.svh"
+
+module kls_tag_hazard #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    localparam int unsigned Stages = 3
+) (
+    input logic                                     lookup_i,
+    input logic                                     fill_i,
+    input logic [kls_pkg::line_addr_width(Cfg)-1:0] line_i,
+
+    // Matches on the line, the youngest stage first
+    input logic [      Cfg.trackers-1:0]                                    victim_match_i,
+    input logic [            Stages-1:0]                                    stage_victim_i,
+    input logic [            Stages-1:0][kls_pkg::line_addr_width(Cfg)-1:0] stage_victim_addr_i,
+    input logic [            Stages-1:0][  kls_pkg::tracker_width(Cfg)-1:0] stage_tracker_i,
+    input logic [Cfg.pending_writes-1:0]                                    pending_i,
+    input logic                                                             wb_hit_i,
+    input logic                                                             wb_freed_i,
+
+    // Resources the pass needs and what is free
+    input logic data_rsp_i,
+    input logic comp_rsp_i,
+    input logic need_snoop_i,
+    input logic need_wb_evict_i,
+    input logic need_wb_other_i,
+    input logic data_avail_i,
+    input logic rsp_avail_i,
+    input logic snp_avail_i,
+    input logic wb_avail_evict_i,
+    input logic wb_avail_other_i,
+
+    output kls_core_pkg::outcome_e                                               outcome_o,
+    output kls_core_pkg::sleep_e                                                 sleep_o,
+    output logic                   [            kls_pkg::tracker_width(Cfg)-1:0] owner_o,
+    output logic                   [kls_pkg::clog2_min1(Cfg.pending_writes)-1:0] pending_idx_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+
+  logic hazard_tracker;
+  logic hazard_pending;
+
+  // Find the tracker that evicts the line
+  always_comb begin
+    hazard_tracker = 1'b0;
+    owner_o = '0;
+    for (int unsigned index = 0; index < Cfg.trackers; index++) begin
+      if (victim_match_i[index]) begin
+        hazard_tracker = 1'b1;
+        owner_o = trk_t'(index);
+      end
+    end
+    for (int stage = Stages - 1; stage >= 0; stage--) begin
+      if (stage_victim_i[stage] && stage_victim_addr_i[stage] == line_i) begin
+        hazard_tracker = 1'b1;
+        owner_o = stage_tracker_i[stage];
+      end
+    end
+  end
+
+  // Find the pending write of the line
+  always_comb begin
+    pending_idx_o = '0;
+    for (int unsigned index = 0; index < Cfg.pending_writes; index++) begin
+      if (pending_i[index]) begin
+        pending_idx_o = pw_idx_t'(index);
+      end
+    end
+  end
+
+  assign hazard_pending = pending_i != '0;
+
+  // Commit, sleep, or try again
+  always_comb begin
+    outcome_o = kls_core_pkg::OutCommit;
+    sleep_o   = kls_core_pkg::SlpNone;
+    if (lookup_i && hazard_tracker) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpTracker;
+    end else if (lookup_i && hazard_pending) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpPending;
+    end else if (lookup_i && wb_hit_i && wb_freed_i) begin
+      // An entry freed since S1 may have been this line's, and its wake-up is gone.
+      outcome_o = kls_core_pkg::OutRetry;
+    end else if (lookup_i && wb_hit_i) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpWbHit;
+    end else if (!fill_i && data_rsp_i && !data_avail_i) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpData;
+    end else if (!fill_i && comp_rsp_i && !rsp_avail_i) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpRsp;
+    end else if (need_snoop_i && !snp_avail_i) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpSnoop;
+    end else if (need_wb_evict_i && !wb_avail_evict_i) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpWbEvict;
+    end else if (need_wb_other_i && !wb_avail_other_i) begin
+      outcome_o = kls_core_pkg::OutSleep;
+      sleep_o   = kls_core_pkg::SlpWbOther;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Sleep kind matches the outcome
+  always_comb begin
+    if (!$isunknown({lookup_i, fill_i, outcome_o})) begin
+      assert ((outcome_o == kls_core_pkg::OutSleep) == (sleep_o != kls_core_pkg::SlpNone))
+      else $error("kls_tag_hazard: sleep kind %0d with outcome %0d", sleep_o, outcome_o);
+      assert (!fill_i || outcome_o == kls_core_pkg::OutCommit)
+      else $error("kls_tag_hazard: fill pass did not commit");
+    end
+  end
+`endif
+
+endmodule

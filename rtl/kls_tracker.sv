@@ -1,0 +1,863 @@
+// Request trackers
+`include "kls_types.svh"
+`include "kls_core_types.svh"
+
+module kls_tracker #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type core_wdata_t = logic,
+    parameter type admit_port_t = logic,
+    parameter type issue_port_t = logic,
+    parameter type report_port_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Ingress
+    output logic                                          free_valid_o,
+    output logic        [kls_pkg::tracker_width(Cfg)-1:0] free_tracker_o,
+    input  logic                                          admit_valid_i,
+    input  admit_port_t                                   admit_i,
+    output logic                                          retire_valid_o,
+    output logic        [   kls_pkg::part_width(Cfg)-1:0] retire_part_o,
+    output logic        [kls_pkg::tracker_width(Cfg)-1:0] retire_trk_o,
+
+    // Passes to the tag pipeline
+    output logic        issue_valid_o,
+    output issue_port_t issue_o,
+    input  logic        issue_ready_i,
+
+    // Compare at S1
+    input  logic [kls_pkg::line_addr_width(Cfg)-1:0] cmp_line_i,
+    input  logic [      kls_pkg::set_width(Cfg)-1:0] cmp_set_i,
+    output logic [                 Cfg.trackers-1:0] cmp_victim_o,
+    output logic [                     Cfg.ways-1:0] cmp_held_o,
+
+    // Pass results
+    input logic                                           report_valid_i,
+    input report_port_t                                   report_i,
+    input logic                                           s5_valid_i,
+    input logic         [kls_pkg::tracker_width(Cfg)-1:0] s5_trk_i,
+
+    // Resource levels for wake-up
+    input logic rsp_avail_i,
+    input logic data_avail_i,
+    input logic wb_avail_evict_i,
+    input logic wb_avail_other_i,
+    input logic snp_avail_i,
+
+    // Core write data
+    input  logic        core_wdata_valid_i,
+    input  core_wdata_t core_wdata_i,
+    output logic        core_wdata_ready_o,
+
+    // Line buffer write of pulled data
+    output logic                                   lb_wdata_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] lb_wdata_trk_o,
+    output logic [         kls_pkg::LineWidth-1:0] lb_wdata_o,
+    output logic [      kls_pkg::BeatsPerLine-1:0] lb_wpoison_o,
+
+    // Memory port
+    input  logic                                               mem_rd_done_valid_i,
+    input  logic [            kls_pkg::tracker_width(Cfg)-1:0] mem_rd_done_trk_i,
+    input  logic                                               mem_rd_done_error_i,
+    output logic                                               wb_lb_valid_o,
+    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_lb_idx_o,
+    output logic [            kls_pkg::tracker_width(Cfg)-1:0] wb_lb_trk_o,
+    output logic                                               wb_commit_valid_o,
+    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_commit_idx_o,
+    output logic                                               wb_commit_write_o,
+    input  logic                                               pw_done_valid_i,
+    input  logic [kls_pkg::clog2_min1(Cfg.pending_writes)-1:0] pw_done_idx_i,
+    input  logic                                               wb_freed_i,
+
+    // Snoop acks and CompAcks
+    input  logic                                   acks_done_valid_i,
+    input  logic [kls_pkg::tracker_width(Cfg)-1:0] acks_done_trk_i,
+    input  logic                                   acks_done_data_i,
+    input  logic                                   compack_valid_i,
+    input  logic [kls_pkg::tracker_width(Cfg)-1:0] compack_trk_i,
+    input  logic                                   compack_data_i,
+    output logic [               Cfg.trackers-1:0] compack_expected_o,
+
+    // Responses from the line buffer
+    output logic                                                  pull_valid_o,
+    output logic                [   kls_pkg::core_width(Cfg)-1:0] pull_core_o,
+    output logic                [           Cfg.txn_id_width-1:0] pull_txn_o,
+    output logic                [kls_pkg::tracker_width(Cfg)-1:0] pull_trk_o,
+    input  logic                                                  pull_ready_i,
+    output logic                                                  miss_valid_o,
+    output kls_pkg::core_data_e                                   miss_resp_o,
+    output logic                                                  miss_no_alloc_o,
+    output logic                [   kls_pkg::core_width(Cfg)-1:0] miss_core_o,
+    output logic                [           Cfg.txn_id_width-1:0] miss_txn_o,
+    output logic                [kls_pkg::tracker_width(Cfg)-1:0] miss_trk_o,
+    input  logic                                                  miss_ready_i,
+
+    // Errors
+    output logic          error_valid_o,
+    output kls_pkg::err_e error_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+  `KLS_CORE_TYPES(Cfg)
+
+  localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned Ways = Cfg.ways;
+  localparam int unsigned SetWidth = kls_pkg::set_width(Cfg);
+  localparam int unsigned MaintTracker = Trackers - 1;
+
+  typedef struct packed {
+    kls_core_pkg::trk_state_e state;
+    kls_pkg::req_op_e         op;
+    line_addr_t               addr;
+    core_t                    core;
+    part_t                    part;
+    txn_t                     txn;
+    kls_pkg::pass_e           pass;
+    logic                     first;
+    logic                     tail;
+    trk_t                     pred;
+    kls_core_pkg::sleep_e     sleep;
+    pw_idx_t                  sleep_pending;
+    logic                     hold;
+    way_t                     way;
+    logic                     victim;
+    tag_t                     victim_tag;
+    logic                     victim_dirty;
+    logic                     victim_wb;
+    wb_idx_t                  victim_wb_idx;
+    logic                     victim_filled;
+    logic                     victim_ack_data;
+    logic                     snoop_wait;
+    logic                     snoop_victim;
+    logic                     ack_data;
+    logic                     mem_wait;
+    logic                     fill;
+    logic                     complete;
+    logic                     compack;
+    logic                     miss;
+    kls_pkg::core_data_e      miss_resp;
+    logic                     no_alloc;
+    logic                     other_wb;
+    wb_idx_t                  other_wb_idx;
+    logic                     other_copy;
+    logic                     other_commit;
+    logic                     other_write;
+    logic                     s5_wait;
+    logic                     pull;
+    logic                     wdata_wait;
+  } entry_t;
+
+  entry_t      [Trackers-1:0] trk_q;
+  entry_t      [Trackers-1:0] trk_d;
+  admit_t                     admit;
+  report_t                    report;
+  core_wdata_t                wdata;
+
+  assign admit  = admit_t'(admit_i);
+  assign report = report_t'(report_i);
+  assign wdata  = core_wdata_i;
+
+  // Admission age order
+  logic [Trackers-1:0][Trackers-1:0] older_q;
+
+  function automatic trk_vec_t oldest(trk_vec_t candidates,
+                                      logic [Trackers-1:0][Trackers-1:0] older);
+    trk_vec_t picked;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      logic younger;
+      younger = 1'b0;
+      for (int unsigned other = 0; other < Trackers; other++) begin
+        if (other != index && candidates[other] && older[other][index]) begin
+          younger = 1'b1;
+        end
+      end
+      picked[index] = candidates[index] && !younger;
+    end
+    return picked;
+  endfunction
+
+  function automatic logic [kls_pkg::tracker_width(Cfg):0] first_set(trk_vec_t vector);
+    logic [kls_pkg::tracker_width(Cfg):0] result;
+    result = '0;
+    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
+      if (vector[index]) begin
+        result = {1'b1, trk_t'(index)};
+      end
+    end
+    return result;
+  endfunction
+
+  // State vectors
+  trk_vec_t active;
+  trk_vec_t ready_new;
+  trk_vec_t ready_other;
+  trk_vec_t retire_ready;
+  trk_vec_t pull_ready_vec;
+  trk_vec_t miss_ready_vec;
+  trk_vec_t commit_ready;
+  trk_vec_t copy_ready;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      active[index] = trk_q[index].state != kls_core_pkg::TrkFree;
+      ready_new[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait && trk_q[index].first;
+      ready_other[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait &&
+          !trk_q[index].first;
+      pull_ready_vec[index] = active[index] && trk_q[index].pull;
+      miss_ready_vec[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].miss &&
+          !trk_q[index].mem_wait;
+      commit_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait &&
+          ((trk_q[index].victim_wb && trk_q[index].victim_filled && !trk_q[index].snoop_wait) || trk_q[index].other_commit);
+      copy_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].other_copy;
+      retire_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait && !trk_q[index].mem_wait &&
+          !trk_q[index].snoop_wait && !trk_q[index].fill && !trk_q[index].complete && !trk_q[index].compack &&
+          !trk_q[index].miss && !trk_q[index].s5_wait && !trk_q[index].pull && !trk_q[index].wdata_wait &&
+          !trk_q[index].victim_wb && !trk_q[index].other_wb;
+    end
+  end
+
+  // Offer a free tracker to the ingress
+  logic                                     free_valid_q;
+  trk_t                                     free_tracker_q;
+  trk_vec_t                                 admit_mask;
+  trk_vec_t                                 free_candidates;
+  logic     [kls_pkg::tracker_width(Cfg):0] free_pick;
+
+  assign admit_mask = admit_valid_i ? (trk_vec_t'(1) << admit.tracker) : '0;
+
+  always_comb begin
+    free_candidates = ~active & ~admit_mask;
+    free_candidates[MaintTracker] = 1'b0;
+  end
+
+  assign free_pick = first_set(free_candidates);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q   <= 1'b0;
+      free_tracker_q <= '0;
+    end else begin
+      free_valid_q   <= free_pick[kls_pkg::tracker_width(Cfg)];
+      free_tracker_q <= free_pick[kls_pkg::tracker_width(Cfg)-1:0];
+    end
+  end
+
+  assign free_valid_o   = free_valid_q;
+  assign free_tracker_o = free_tracker_q;
+
+  // Retire one tracker a cycle
+  logic     [kls_pkg::tracker_width(Cfg):0] retire_pick;
+  trk_vec_t                                 retire_mask;
+  logic                                     retire_q;
+  trk_t                                     retire_trk_q;
+  part_t                                    retire_part_q;
+
+  assign retire_pick = first_set(retire_ready);
+  assign retire_mask = retire_pick[kls_pkg::tracker_width(
+      Cfg
+  )] ? (trk_vec_t'(1) << retire_pick[kls_pkg::tracker_width(
+      Cfg
+  )-1:0]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q      <= 1'b0;
+      retire_trk_q  <= '0;
+      retire_part_q <= '0;
+    end else begin
+      retire_q      <= retire_pick[kls_pkg::tracker_width(Cfg)];
+      retire_trk_q  <= retire_pick[kls_pkg::tracker_width(Cfg)-1:0];
+      retire_part_q <= trk_q[retire_pick[kls_pkg::tracker_width(Cfg)-1:0]].part;
+    end
+  end
+
+  assign retire_valid_o = retire_q;
+  assign retire_trk_o   = retire_trk_q;
+  assign retire_part_o  = retire_part_q;
+
+  // Link a new request behind the youngest tracker on its line
+  logic       link_q;
+  trk_t       link_trk_q;
+  line_addr_t link_addr_q;
+  trk_vec_t   link_match;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      link_match[index] = link_q && trk_q[index].tail && active[index] &&
+          trk_t'(index) != link_trk_q && !retire_mask[index] &&
+          trk_q[index].addr == link_addr_q;
+    end
+  end
+
+  logic [kls_pkg::tracker_width(Cfg):0] link_pick;
+  assign link_pick = first_set(link_match);
+
+  // Pick the next pass, alternating new requests with other passes
+  logic                                     issue_valid_q;
+  issue_t                                   issue_q;
+  logic                                     prefer_new_q;
+  logic                                     issue_load;
+  trk_vec_t                                 new_oldest;
+  trk_vec_t                                 other_oldest;
+  logic                                     take_new;
+  logic     [kls_pkg::tracker_width(Cfg):0] issue_pick;
+  trk_t                                     issue_trk;
+
+  assign issue_load = !issue_valid_q || issue_ready_i;
+  assign new_oldest = oldest(ready_new, older_q);
+  assign other_oldest = oldest(ready_other, older_q);
+  assign take_new = (ready_new != '0) && (prefer_new_q || ready_other == '0);
+  assign issue_pick = first_set(take_new ? new_oldest : other_oldest);
+  assign issue_trk = issue_pick[kls_pkg::tracker_width(Cfg)-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_q       <= '0;
+      prefer_new_q  <= 1'b1;
+    end else if (issue_load) begin
+      issue_valid_q <= issue_pick[kls_pkg::tracker_width(Cfg)];
+      issue_q <= '{
+          tracker: issue_trk,
+          pass: trk_q[issue_trk].pass,
+          op: trk_q[issue_trk].op,
+          addr: trk_q[issue_trk].addr,
+          core: trk_q[issue_trk].core,
+          part: trk_q[issue_trk].part,
+          txn: trk_q[issue_trk].txn,
+          way: trk_q[issue_trk].way,
+          ack_data: trk_q[issue_trk].ack_data,
+          first: trk_q[issue_trk].first
+      };
+      if (ready_new != '0 && ready_other != '0) begin
+        prefer_new_q <= !take_new;
+      end
+    end
+  end
+
+  assign issue_valid_o = issue_valid_q;
+  assign issue_o = issue_port_t'(issue_q);
+
+  trk_vec_t issue_mask;
+  assign issue_mask = (issue_load && issue_pick[kls_pkg::tracker_width(
+      Cfg
+  )]) ? (trk_vec_t'(1) << issue_trk) : '0;
+
+  // Wake the oldest sleeper of each free resource
+  function automatic trk_vec_t sleepers(entry_t [Trackers-1:0] entries, kls_core_pkg::sleep_e kind);
+    trk_vec_t result;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      result[index] = entries[index].state == kls_core_pkg::TrkSleep &&
+          entries[index].sleep == kind;
+    end
+    return result;
+  endfunction
+
+  trk_vec_t resource_wake;
+
+  always_comb begin
+    resource_wake = '0;
+    if (rsp_avail_i) begin
+      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpRsp), older_q);
+    end
+    if (data_avail_i) begin
+      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpData), older_q);
+    end
+    if (wb_avail_evict_i) begin
+      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpWbEvict), older_q);
+    end
+    if (wb_avail_other_i) begin
+      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpWbOther), older_q);
+    end
+    if (snp_avail_i) begin
+      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpSnoop), older_q);
+    end
+  end
+
+  // Send pulls for WriteBack data
+  logic                                     pull_valid_q;
+  trk_t                                     pull_trk_q;
+  logic                                     pull_load;
+  logic     [kls_pkg::tracker_width(Cfg):0] pull_pick;
+  trk_vec_t                                 pull_mask;
+
+  assign pull_load = !pull_valid_q || pull_ready_i;
+  assign pull_pick = first_set(pull_ready_vec);
+  assign pull_mask = (pull_load && pull_pick[kls_pkg::tracker_width(
+      Cfg
+  )]) ? (trk_vec_t'(1) << pull_pick[kls_pkg::tracker_width(
+      Cfg
+  )-1:0]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pull_valid_q <= 1'b0;
+      pull_trk_q   <= '0;
+    end else if (pull_load) begin
+      pull_valid_q <= pull_pick[kls_pkg::tracker_width(Cfg)];
+      pull_trk_q   <= pull_pick[kls_pkg::tracker_width(Cfg)-1:0];
+    end
+  end
+
+  assign pull_valid_o = pull_valid_q;
+  assign pull_trk_o   = pull_trk_q;
+  assign pull_core_o  = trk_q[pull_trk_q].core;
+  assign pull_txn_o   = trk_q[pull_trk_q].txn;
+
+  // Send miss lines from the line buffer
+  logic                                     miss_valid_q;
+  trk_t                                     miss_trk_q;
+  logic                                     miss_load;
+  logic     [kls_pkg::tracker_width(Cfg):0] miss_pick;
+  trk_vec_t                                 miss_mask;
+
+  assign miss_load = !miss_valid_q || miss_ready_i;
+  assign miss_pick = first_set(oldest(miss_ready_vec, older_q));
+  assign miss_mask = (miss_load && miss_pick[kls_pkg::tracker_width(
+      Cfg
+  )]) ? (trk_vec_t'(1) << miss_pick[kls_pkg::tracker_width(
+      Cfg
+  )-1:0]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_valid_q <= 1'b0;
+      miss_trk_q   <= '0;
+    end else if (miss_load) begin
+      miss_valid_q <= miss_pick[kls_pkg::tracker_width(Cfg)];
+      miss_trk_q   <= miss_pick[kls_pkg::tracker_width(Cfg)-1:0];
+    end
+  end
+
+  assign miss_valid_o = miss_valid_q;
+  assign miss_trk_o = miss_trk_q;
+  assign miss_resp_o = trk_q[miss_trk_q].miss_resp;
+  assign miss_no_alloc_o = trk_q[miss_trk_q].no_alloc;
+  assign miss_core_o = trk_q[miss_trk_q].core;
+  assign miss_txn_o = trk_q[miss_trk_q].txn;
+
+  // Commit writeback entries and copy CompAckData lines
+  logic                                     commit_valid_q;
+  wb_idx_t                                  commit_idx_q;
+  logic                                     commit_write_q;
+  logic     [kls_pkg::tracker_width(Cfg):0] commit_pick;
+  trk_vec_t                                 commit_mask;
+  trk_t                                     commit_trk;
+  logic                                     copy_valid_q;
+  wb_idx_t                                  copy_idx_q;
+  trk_t                                     copy_trk_q;
+  logic     [kls_pkg::tracker_width(Cfg):0] copy_pick;
+  trk_vec_t                                 copy_mask;
+  trk_t                                     copy_trk;
+
+  assign commit_pick = first_set(commit_ready);
+  assign commit_trk = commit_pick[kls_pkg::tracker_width(Cfg)-1:0];
+  assign commit_mask = commit_pick[kls_pkg::tracker_width(
+      Cfg
+  )] ? (trk_vec_t'(1) << commit_trk) : '0;
+  assign copy_pick = first_set(copy_ready);
+  assign copy_trk = copy_pick[kls_pkg::tracker_width(Cfg)-1:0];
+  assign copy_mask = copy_pick[kls_pkg::tracker_width(Cfg)] ? (trk_vec_t'(1) << copy_trk) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+      commit_idx_q   <= '0;
+      commit_write_q <= 1'b0;
+      copy_valid_q   <= 1'b0;
+      copy_idx_q     <= '0;
+      copy_trk_q     <= '0;
+    end else begin
+      commit_valid_q <= commit_pick[kls_pkg::tracker_width(Cfg)];
+      if (trk_q[commit_trk].victim_wb) begin
+        commit_idx_q   <= trk_q[commit_trk].victim_wb_idx;
+        commit_write_q <= trk_q[commit_trk].victim_dirty || trk_q[commit_trk].victim_ack_data;
+      end else begin
+        commit_idx_q   <= trk_q[commit_trk].other_wb_idx;
+        commit_write_q <= trk_q[commit_trk].other_write;
+      end
+      copy_valid_q <= copy_pick[kls_pkg::tracker_width(Cfg)];
+      copy_idx_q   <= trk_q[copy_trk].other_wb_idx;
+      copy_trk_q   <= copy_trk;
+    end
+  end
+
+  assign wb_commit_valid_o = commit_valid_q;
+  assign wb_commit_idx_o = commit_idx_q;
+  assign wb_commit_write_o = commit_write_q;
+  assign wb_lb_valid_o = copy_valid_q;
+  assign wb_lb_idx_o = copy_idx_q;
+  assign wb_lb_trk_o = copy_trk_q;
+
+  // Take pulled write data
+  logic    wdata_valid_q;
+  trk_t    wdata_trk_q;
+  line_t   wdata_line_q;
+  poison_t wdata_poison_q;
+  logic    wdata_known;
+  trk_t    wdata_index;
+  logic    wdata_expected;
+  logic    wdata_accept;
+  logic    error_q;
+
+  assign core_wdata_ready_o = 1'b1;
+
+  // Check the tracker number first, because a bad one may point past the last tracker
+  assign wdata_known = 32'(wdata.tracker) < Trackers;
+  assign wdata_index = wdata_known ? wdata.tracker : '0;
+  assign wdata_expected = wdata_known && trk_q[wdata_index].wdata_wait &&
+      !trk_q[wdata_index].pull && active[wdata_index];
+  assign wdata_accept = core_wdata_valid_i && wdata_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdata_valid_q <= 1'b0;
+      wdata_trk_q   <= '0;
+      error_q       <= 1'b0;
+    end else begin
+      wdata_valid_q <= wdata_accept;
+      wdata_trk_q   <= wdata.tracker;
+      error_q       <= core_wdata_valid_i && !wdata_expected;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wdata_accept) begin
+      wdata_line_q   <= wdata.data;
+      wdata_poison_q <= wdata.poison;
+    end
+  end
+
+  assign lb_wdata_valid_o = wdata_valid_q;
+  assign lb_wdata_trk_o = wdata_trk_q;
+  assign lb_wdata_o = wdata_line_q;
+  assign lb_wpoison_o = wdata_poison_q;
+  assign error_valid_o = error_q;
+  assign error_o = kls_pkg::ErrBadWriteData;
+
+  // Compare the S1 line with victims and held ways
+  always_comb begin
+    cmp_held_o = '0;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      cmp_victim_o[index] = active[index] && trk_q[index].victim &&
+          {trk_q[index].victim_tag, trk_q[index].addr[SetWidth-1:0]} == cmp_line_i;
+      if (active[index] && trk_q[index].hold && trk_q[index].addr[SetWidth-1:0] == cmp_set_i) begin
+        cmp_held_o[trk_q[index].way] = 1'b1;
+      end
+    end
+  end
+
+  assign compack_expected_o = active & compack_vector(trk_q);
+
+  function automatic trk_vec_t compack_vector(entry_t [Trackers-1:0] entries);
+    trk_vec_t result;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      result[index] = entries[index].compack;
+    end
+    return result;
+  endfunction
+
+  // Next state of every tracker
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      entry_t entry;
+      trk_t   self;
+      logic   reported;
+      entry = trk_q[index];
+      self = trk_t'(index);
+      reported = report_valid_i && report.tracker == self;
+
+      // Events that arrive in any state
+      if (s5_valid_i && s5_trk_i == self) begin
+        entry.s5_wait = 1'b0;
+        entry.victim_filled = 1'b1;
+      end
+      if (mem_rd_done_valid_i && mem_rd_done_trk_i == self) begin
+        entry.mem_wait = 1'b0;
+      end
+      if (acks_done_valid_i && acks_done_trk_i == self) begin
+        entry.snoop_wait = 1'b0;
+        if (entry.snoop_victim) begin
+          entry.victim_ack_data = acks_done_data_i;
+        end else begin
+          entry.ack_data = acks_done_data_i;
+        end
+      end
+      if (compack_valid_i && compack_trk_i == self) begin
+        entry.compack = 1'b0;
+        if (entry.other_wb) begin
+          entry.other_copy   = compack_data_i;
+          entry.other_commit = !compack_data_i;
+          entry.other_write  = 1'b0;
+        end
+      end
+      if (miss_mask[index]) begin
+        entry.miss = 1'b0;
+      end
+      if (pull_mask[index]) begin
+        entry.pull = 1'b0;
+      end
+      if (wdata_accept && wdata.tracker == self) begin
+        entry.wdata_wait = 1'b0;
+      end
+      if (copy_mask[index]) begin
+        entry.other_copy   = 1'b0;
+        entry.other_commit = 1'b1;
+        entry.other_write  = 1'b1;
+      end
+      if (commit_mask[index]) begin
+        if (entry.victim_wb) begin
+          entry.victim_wb = 1'b0;
+        end else begin
+          entry.other_wb = 1'b0;
+          entry.other_commit = 1'b0;
+        end
+      end
+      if (link_pick[kls_pkg::tracker_width(
+              Cfg
+          )] && link_pick[kls_pkg::tracker_width(
+              Cfg
+          )-1:0] == self) begin
+        entry.tail = 1'b0;
+      end
+
+      // Pass scheduling
+      case (entry.state)
+        kls_core_pkg::TrkLink: begin
+          entry.tail = 1'b1;
+          if (link_pick[kls_pkg::tracker_width(Cfg)]) begin
+            entry.state = kls_core_pkg::TrkChained;
+            entry.pred  = link_pick[kls_pkg::tracker_width(Cfg)-1:0];
+          end else begin
+            entry.state = kls_core_pkg::TrkReady;
+          end
+        end
+        kls_core_pkg::TrkChained: begin
+          if (retire_q && retire_trk_q == entry.pred) begin
+            entry.state = kls_core_pkg::TrkReady;
+          end
+        end
+        kls_core_pkg::TrkReady: begin
+          if (issue_mask[index]) begin
+            entry.state = kls_core_pkg::TrkPipe;
+            entry.first = 1'b0;
+          end
+        end
+        kls_core_pkg::TrkPipe: begin
+          if (reported) begin
+            case (report.outcome)
+              kls_core_pkg::OutRetry: entry.state = kls_core_pkg::TrkReady;
+              kls_core_pkg::OutSleep: begin
+                entry.state = kls_core_pkg::TrkSleep;
+                entry.sleep = report.sleep;
+                entry.pred = report.sleep_tracker;
+                entry.sleep_pending = report.sleep_pending;
+                // Wake at once when the awaited event is in this very cycle.
+                if ((report.sleep == kls_core_pkg::SlpTracker && retire_q &&
+                     retire_trk_q == report.sleep_tracker) ||
+                    (report.sleep == kls_core_pkg::SlpPending && pw_done_valid_i &&
+                     pw_done_idx_i == report.sleep_pending) ||
+                    (report.sleep == kls_core_pkg::SlpWbHit && wb_freed_i)) begin
+                  entry.state = kls_core_pkg::TrkReady;
+                end
+              end
+              default: begin
+                entry.state = kls_core_pkg::TrkWait;
+                case (report.pass)
+                  kls_pkg::PassLookup: begin
+                    entry.first = 1'b0;
+                    entry.hold = report.hold;
+                    entry.way = report.way;
+                    entry.victim = report.victim;
+                    entry.victim_tag = report.victim_tag;
+                    entry.victim_dirty = report.victim_dirty;
+                    entry.victim_wb = report.victim_wb;
+                    entry.victim_wb_idx = report.victim_wb_idx;
+                    entry.victim_filled = 1'b0;
+                    entry.victim_ack_data = 1'b0;
+                    entry.snoop_wait = report.snoop;
+                    entry.snoop_victim = report.snoop_victim;
+                    entry.ack_data = 1'b0;
+                    entry.mem_wait = report.mem_read;
+                    entry.fill = report.fill;
+                    entry.complete = report.snoop && !report.snoop_victim;
+                    entry.compack = report.compack && !(report.snoop && !report.snoop_victim);
+                    entry.miss = report.miss_send;
+                    entry.miss_resp = report.miss_resp;
+                    entry.no_alloc = report.no_alloc;
+                    entry.other_wb = report.other_wb;
+                    entry.other_wb_idx = report.other_wb_idx;
+                    entry.s5_wait = 1'b1;
+                    if (report.fill) begin
+                      entry.pass = kls_pkg::PassFill;
+                    end else begin
+                      entry.pass = kls_pkg::PassComplete;
+                    end
+                  end
+                  kls_pkg::PassFill: begin
+                    entry.fill = 1'b0;
+                  end
+                  default: begin
+                    entry.complete = 1'b0;
+                    entry.compack  = 1'b1;
+                    entry.s5_wait  = 1'b1;
+                  end
+                endcase
+              end
+            endcase
+          end
+        end
+        kls_core_pkg::TrkSleep: begin
+          if ((entry.sleep == kls_core_pkg::SlpTracker && retire_q && retire_trk_q == entry.pred) ||
+              (entry.sleep == kls_core_pkg::SlpPending && pw_done_valid_i &&
+               pw_done_idx_i == entry.sleep_pending) ||
+              (entry.sleep == kls_core_pkg::SlpWbHit && wb_freed_i) ||
+              resource_wake[index]) begin
+            entry.state = kls_core_pkg::TrkReady;
+          end
+        end
+        kls_core_pkg::TrkWait: begin
+          if (retire_mask[index]) begin
+            entry = '0;
+          end else if ((entry.fill && !entry.mem_wait && !entry.snoop_wait) ||
+                       (entry.complete && !entry.snoop_wait)) begin
+            entry.state = kls_core_pkg::TrkReady;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      // Take a new request
+      if (admit_mask[index]) begin
+        entry = '0;
+        entry.state = kls_core_pkg::TrkLink;
+        entry.op = admit.op;
+        entry.addr = admit.addr;
+        entry.core = admit.core;
+        entry.part = admit.part;
+        entry.txn = admit.txn_id;
+        entry.pass = kls_pkg::PassLookup;
+        entry.first = 1'b1;
+        entry.pull = admit.op == kls_pkg::ReqWriteBack;
+        entry.wdata_wait = admit.op == kls_pkg::ReqWriteBack;
+      end
+
+      trk_d[index] = entry;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_q       <= '0;
+      link_q      <= 1'b0;
+      link_trk_q  <= '0;
+      link_addr_q <= '0;
+    end else begin
+      trk_q       <= trk_d;
+      link_q      <= admit_valid_i;
+      link_trk_q  <= admit.tracker;
+      link_addr_q <= admit.addr;
+    end
+  end
+
+  // Order trackers by admission
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (admit_valid_i) begin
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        older_q[index][admit.tracker] <= trk_t'(index) != admit.tracker;
+        older_q[admit.tracker][index] <= 1'b0;
+      end
+    end
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{mem_rd_done_error_i, admit.target_part, admit.target_core_valid,
+                           admit.target_core, admit.pool_credit, Ways};
+
+`ifndef SYNTHESIS
+  // Unique pass and tail per line
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned first = 0; first < Trackers; first++) begin
+        for (int unsigned second = first + 1; second < Trackers; second++) begin
+          if (active[first] && active[second] && trk_q[first].tail && trk_q[second].tail) begin
+            assert (trk_q[first].addr != trk_q[second].addr)
+            else
+              $error(
+                  "kls_tracker: trackers %0d and %0d both hold the tail of line %h",
+                  first,
+                  second,
+                  trk_q[first].addr
+              );
+          end
+          if (active[first] && active[second] && trk_q[first].victim && trk_q[second].victim &&
+              trk_q[first].addr[SetWidth-1:0] == trk_q[second].addr[SetWidth-1:0]) begin
+            assert (trk_q[first].victim_tag != trk_q[second].victim_tag)
+            else $error("kls_tracker: trackers %0d and %0d evict one line", first, second);
+          end
+          if (active[first] && active[second] && trk_q[first].hold && trk_q[second].hold &&
+              trk_q[first].addr[SetWidth-1:0] == trk_q[second].addr[SetWidth-1:0]) begin
+            assert (trk_q[first].way != trk_q[second].way)
+            else $error("kls_tracker: trackers %0d and %0d hold one way", first, second);
+          end
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_valid_i |-> !active[admit.tracker] && 32'(admit.tracker) != MaintTracker)
+  else $error("kls_tracker: admission to busy tracker %0d", admit.tracker);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_valid_i |-> admit.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
+                                         kls_pkg::ReqCleanUnique, kls_pkg::ReqWriteBack,
+                                         kls_pkg::ReqEvict})
+  else $error("kls_tracker: request kind %0d is not served", admit.op);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_valid_i |-> trk_q[report.tracker].state == kls_core_pkg::TrkPipe)
+  else $error("kls_tracker: report for tracker %0d not in the pipeline", report.tracker);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rd_done_valid_i |-> trk_q[mem_rd_done_trk_i].mem_wait)
+  else $error("kls_tracker: memory data for tracker %0d not waiting", mem_rd_done_trk_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      acks_done_valid_i |-> trk_q[acks_done_trk_i].snoop_wait)
+  else $error("kls_tracker: acks for tracker %0d without a snoop", acks_done_trk_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      compack_valid_i |-> trk_q[compack_trk_i].compack)
+  else $error("kls_tracker: CompAck for tracker %0d not expected", compack_trk_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pull_valid_o && !pull_ready_i |=> pull_valid_o && $stable(
+      pull_trk_o
+  ))
+  else $error("kls_tracker: pull dropped before ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      miss_valid_o && !miss_ready_i |=> miss_valid_o && $stable(
+      miss_trk_o
+  ))
+  else $error("kls_tracker: miss line dropped before ready");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(
+      issue_o
+  ))
+  else $error("kls_tracker: issue changed before S0 took it");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retire_mask))
+  else $error("kls_tracker: more than one retirement");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_valid_o |-> !active[free_tracker_o])
+  else $error("kls_tracker: offered tracker %0d is busy", free_tracker_o);
+`endif
+
+endmodule
