@@ -24,30 +24,30 @@ module kls_slice #(
     input logic rst_ni,
 
     // Configuration and status
-    input  logic                                 enable_i,
-    input  part_cfg_port_t                       part_cfg_i        [Cfg.partitions],
-    output logic                                 init_done_o,
-    output logic      [Cfg.partitions-1:0][15:0] occupancy_o,
-    output logic      [Cfg.partitions-1:0][10:0] pool_used_o,
-    input  logic                                 maint_valid_i,
-    input  kls_pkg::maint_cmd_t                  maint_cmd_i,
-    output logic                                 maint_ready_o,
-    output logic                                 maint_rsp_valid_o,
-    output logic      [                63:0]     maint_rsp_data_o,
+    input  logic                                           enable_i,
+    input  part_cfg_port_t                                 part_cfg_i       [Cfg.partitions],
+    output logic                                           init_done_o,
+    output logic                [Cfg.partitions-1:0][15:0] occupancy_o,
+    output logic                [Cfg.partitions-1:0][10:0] pool_used_o,
+    input  logic                                           maint_valid_i,
+    input  kls_pkg::maint_cmd_t                            maint_cmd_i,
+    output logic                                           maint_ready_o,
+    output logic                                           maint_rsp_valid_o,
+    output logic                [              63:0]       maint_rsp_data_o,
 
     // Core channels
-    input  logic                               core_req_valid_i,
-    input  core_req_t                          core_req_i,
-    output logic        [Cfg.partitions-1:0]   core_req_ready_o,
-    input  logic                               core_wdata_valid_i,
-    input  core_wdata_t                        core_wdata_i,
-    output logic                               core_wdata_ready_o,
-    output logic                               core_rsp_valid_o,
-    output core_rsp_t                          core_rsp_o,
-    input  logic                               core_rsp_ready_i,
-    output logic                               core_data_valid_o,
-    output core_data_t                         core_data_o,
-    input  logic                               core_data_ready_i,
+    input  logic                             core_req_valid_i,
+    input  core_req_t                        core_req_i,
+    output logic        [Cfg.partitions-1:0] core_req_ready_o,
+    input  logic                             core_wdata_valid_i,
+    input  core_wdata_t                      core_wdata_i,
+    output logic                             core_wdata_ready_o,
+    output logic                             core_rsp_valid_o,
+    output core_rsp_t                        core_rsp_o,
+    input  logic                             core_rsp_ready_i,
+    output logic                             core_data_valid_o,
+    output core_data_t                       core_data_o,
+    input  logic                             core_data_ready_i,
 
     // Snoop channels
     output logic     snp_valid_o,
@@ -57,15 +57,15 @@ module kls_slice #(
     input  snp_ack_t snp_ack_i,
 
     // I/O channels
-    input  logic                             io_req_valid_i,
-    input  io_req_t                          io_req_i,
-    output logic      [Cfg.partitions-1:0]   io_req_ready_o,
-    input  logic                             io_wdata_valid_i,
-    input  io_wdata_t                        io_wdata_i,
-    output logic                             io_wdata_ready_o,
-    output logic                             io_rsp_valid_o,
-    output io_rsp_t                          io_rsp_o,
-    input  logic                             io_rsp_ready_i,
+    input  logic                           io_req_valid_i,
+    input  io_req_t                        io_req_i,
+    output logic      [Cfg.partitions-1:0] io_req_ready_o,
+    input  logic                           io_wdata_valid_i,
+    input  io_wdata_t                      io_wdata_i,
+    output logic                           io_wdata_ready_o,
+    output logic                           io_rsp_valid_o,
+    output io_rsp_t                        io_rsp_o,
+    input  logic                           io_rsp_ready_i,
 
     // Memory
     output logic    axi_aw_valid_o,
@@ -95,154 +95,154 @@ module kls_slice #(
   localparam int unsigned CoreAdmitWidth = $bits(admit_t);
 
   // Ingress and admission
-  logic                               free_valid;
-  trk_t                               free_tracker;
-  logic                               admit_valid;
-  admit_t                             admit;
-  logic                               retire_valid;
-  part_t                              retire_part;
-  logic                               ingress_error_valid;
-  kls_pkg::err_e                      ingress_error;
-  logic          [CorePartCfgWidth-1:0] core_part_cfg[Cfg.partitions];
+  logic free_valid;
+  trk_t free_tracker;
+  logic admit_valid;
+  admit_t admit;
+  logic retire_valid;
+  part_t retire_part;
+  logic ingress_error_valid;
+  kls_pkg::err_e ingress_error;
+  logic [CorePartCfgWidth-1:0] core_part_cfg[Cfg.partitions];
 
   // Initialization
-  logic                               init_valid;
-  set_t                               init_set;
-  logic                               init_ready;
-  logic                               init_done;
-  logic                               init_done_q;
+  logic init_valid;
+  set_t init_set;
+  logic init_ready;
+  logic init_done;
+  logic init_done_q;
 
   // Data array
-  logic                               da_req;
-  logic                               da_we;
-  logic          [kls_pkg::set_width(Cfg)+kls_pkg::way_width(Cfg)-1:0] da_row;
-  line_t                              da_wdata;
-  line_t                              da_rdata;
-  logic                               da_corrected;
-  poison_t                            da_uncorrectable;
+  logic da_req;
+  logic da_we;
+  logic [kls_pkg::set_width(Cfg)+kls_pkg::way_width(Cfg)-1:0] da_row;
+  line_t da_wdata;
+  line_t da_rdata;
+  logic da_corrected;
+  poison_t da_uncorrectable;
 
   // Line buffers
-  trk_t                               lb_pipe_trk;
-  line_t                              lb_pipe_data;
-  poison_t                            lb_pipe_poison;
-  logic                               lb_wdata_valid;
-  trk_t                               lb_wdata_trk;
-  line_t                              lb_wdata;
-  poison_t                            lb_wpoison;
-  trk_t                               lb_out_trk;
-  line_t                              lb_out_data;
-  poison_t                            lb_out_poison;
-  trk_t                               lb_wb_trk;
-  line_t                              lb_wb_data;
-  poison_t                            lb_wb_poison;
-  logic                               lb_ack_valid;
-  trk_t                               lb_ack_trk;
-  line_t                              lb_ack_data;
-  poison_t                            lb_ack_poison;
+  trk_t lb_pipe_trk;
+  line_t lb_pipe_data;
+  poison_t lb_pipe_poison;
+  logic lb_wdata_valid;
+  trk_t lb_wdata_trk;
+  line_t lb_wdata;
+  poison_t lb_wpoison;
+  trk_t lb_out_trk;
+  line_t lb_out_data;
+  poison_t lb_out_poison;
+  trk_t lb_wb_trk;
+  line_t lb_wb_data;
+  poison_t lb_wb_poison;
+  logic lb_ack_valid;
+  trk_t lb_ack_trk;
+  line_t lb_ack_data;
+  poison_t lb_ack_poison;
 
   // Memory port
-  logic                               mem_rd_valid;
-  trk_t                               mem_rd_trk;
-  line_addr_t                         mem_rd_addr;
-  logic                               mem_rd_done_valid;
-  trk_t                               mem_rd_done_trk;
-  logic                               mem_rd_done_error;
-  logic                               rbeat_valid;
-  trk_t                               rbeat_trk;
-  logic          [               1:0] rbeat_index;
-  beat_t                              rbeat_data;
-  logic                               rbeat_poison;
-  logic                               wb_avail_evict;
-  logic                               wb_avail_other;
-  logic                               wb_alloc_valid;
-  logic                               wb_alloc_evict;
-  line_addr_t                         wb_alloc_addr;
-  wb_idx_t                            wb_alloc_idx;
-  logic                               wb_fill_valid;
-  wb_idx_t                            wb_fill_idx;
-  line_t                              wb_fill_data;
-  poison_t                            wb_fill_poison;
-  logic                               wb_lb_valid;
-  wb_idx_t                            wb_lb_idx;
-  trk_t                               wb_lb_trk;
-  logic                               wb_ack_valid;
-  wb_idx_t                            wb_ack_idx;
-  line_t                              wb_ack_data;
-  poison_t                            wb_ack_poison;
-  logic                               wb_commit_valid;
-  wb_idx_t                            wb_commit_idx;
-  logic                               wb_commit_write;
-  logic                               wb_freed;
-  line_addr_t                         cmp_addr;
-  logic                               cmp_wb_hit;
-  wb_idx_t                            cmp_wb_idx;
-  pw_vec_t                            cmp_pw_vec;
-  wb_idx_t                            wb_rd_idx;
-  line_t                              wb_rd_data;
-  poison_t                            wb_rd_poison;
-  logic                               pw_done_valid;
-  pw_idx_t                            pw_done_idx;
-  logic                               mem_error_valid;
-  kls_pkg::err_e                      mem_error;
+  logic mem_rd_valid;
+  trk_t mem_rd_trk;
+  line_addr_t mem_rd_addr;
+  logic mem_rd_done_valid;
+  trk_t mem_rd_done_trk;
+  logic mem_rd_done_error;
+  logic rbeat_valid;
+  trk_t rbeat_trk;
+  logic [1:0] rbeat_index;
+  beat_t rbeat_data;
+  logic rbeat_poison;
+  logic wb_avail_evict;
+  logic wb_avail_other;
+  logic wb_alloc_valid;
+  logic wb_alloc_evict;
+  line_addr_t wb_alloc_addr;
+  wb_idx_t wb_alloc_idx;
+  logic wb_fill_valid;
+  wb_idx_t wb_fill_idx;
+  line_t wb_fill_data;
+  poison_t wb_fill_poison;
+  logic wb_lb_valid;
+  wb_idx_t wb_lb_idx;
+  trk_t wb_lb_trk;
+  logic wb_ack_valid;
+  wb_idx_t wb_ack_idx;
+  line_t wb_ack_data;
+  poison_t wb_ack_poison;
+  logic wb_commit_valid;
+  wb_idx_t wb_commit_idx;
+  logic wb_commit_write;
+  logic wb_freed;
+  line_addr_t cmp_addr;
+  logic cmp_wb_hit;
+  wb_idx_t cmp_wb_idx;
+  pw_vec_t cmp_pw_vec;
+  wb_idx_t wb_rd_idx;
+  line_t wb_rd_data;
+  poison_t wb_rd_poison;
+  logic pw_done_valid;
+  pw_idx_t pw_done_idx;
+  logic mem_error_valid;
+  kls_pkg::err_e mem_error;
 
   // Snoops and acks
-  logic                               snp_avail;
-  logic                               snp_send_valid;
-  kls_pkg::snp_op_e                   snp_send_op;
-  line_addr_t                         snp_send_addr;
-  core_vec_t                          snp_send_targets;
-  trk_t                               snp_send_trk;
-  logic                               snp_send_to_wb;
-  wb_idx_t                            snp_send_wb_idx;
-  logic                               acks_done_valid;
-  trk_t                               acks_done_trk;
-  logic                               acks_done_data;
-  logic                               compack_valid;
-  trk_t                               compack_trk;
-  logic                               compack_data;
-  trk_vec_t                           compack_expected;
-  logic                               dir_error_valid;
-  kls_pkg::err_e                      dir_error;
+  logic snp_avail;
+  logic snp_send_valid;
+  kls_pkg::snp_op_e snp_send_op;
+  line_addr_t snp_send_addr;
+  core_vec_t snp_send_targets;
+  trk_t snp_send_trk;
+  logic snp_send_to_wb;
+  wb_idx_t snp_send_wb_idx;
+  logic acks_done_valid;
+  trk_t acks_done_trk;
+  logic acks_done_data;
+  logic compack_valid;
+  trk_t compack_trk;
+  logic compack_data;
+  trk_vec_t compack_expected;
+  logic dir_error_valid;
+  kls_pkg::err_e dir_error;
 
   // Responses
-  logic                               data_avail;
-  logic                               rsp_avail;
-  logic                               data_reserve;
-  logic                               rsp_reserve;
-  logic                               hit_valid;
-  kls_pkg::core_data_e                hit_resp;
-  logic                               hit_no_alloc;
-  core_t                              hit_core;
-  txn_t                               hit_txn;
-  trk_t                               hit_trk;
-  line_t                              hit_data;
-  poison_t                            hit_poison;
-  logic                               rsp_valid;
-  kls_pkg::core_rsp_e                 rsp_type;
-  core_t                              rsp_core;
-  txn_t                               rsp_txn;
-  trk_t                               rsp_trk;
-  logic                               pull_valid;
-  core_t                              pull_core;
-  txn_t                               pull_txn;
-  trk_t                               pull_trk;
-  logic                               pull_ready;
-  logic                               miss_valid;
-  kls_pkg::core_data_e                miss_resp;
-  logic                               miss_no_alloc;
-  core_t                              miss_core;
-  txn_t                               miss_txn;
-  trk_t                               miss_trk;
-  logic                               miss_ready;
+  logic data_avail;
+  logic rsp_avail;
+  logic data_reserve;
+  logic rsp_reserve;
+  logic hit_valid;
+  kls_pkg::core_data_e hit_resp;
+  logic hit_no_alloc;
+  core_t hit_core;
+  txn_t hit_txn;
+  trk_t hit_trk;
+  line_t hit_data;
+  poison_t hit_poison;
+  logic rsp_valid;
+  kls_pkg::core_rsp_e rsp_type;
+  core_t rsp_core;
+  txn_t rsp_txn;
+  trk_t rsp_trk;
+  logic pull_valid;
+  core_t pull_core;
+  txn_t pull_txn;
+  trk_t pull_trk;
+  logic pull_ready;
+  logic miss_valid;
+  kls_pkg::core_data_e miss_resp;
+  logic miss_no_alloc;
+  core_t miss_core;
+  txn_t miss_txn;
+  trk_t miss_trk;
+  logic miss_ready;
 
   // Events and errors
-  logic                               core_event_valid;
-  event_t                             core_event;
-  logic                               core_error_valid;
-  kls_pkg::err_e                      core_error;
-  set_t                               core_error_set;
-  way_t                               core_error_way;
-  logic                               core_wdata_ready;
+  logic core_event_valid;
+  event_t core_event;
+  logic core_error_valid;
+  kls_pkg::err_e core_error;
+  set_t core_error_set;
+  way_t core_error_way;
+  logic core_wdata_ready;
 
   part_cfg_t part_cfg[Cfg.partitions];
 
@@ -286,119 +286,119 @@ module kls_slice #(
       .core_wdata_t(core_wdata_t),
       .event_t     (event_t)
   ) u_core (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .enable_i            (enable_i),
-      .part_cfg_i          (core_part_cfg),
-      .occupancy_o         (occupancy_o),
-      .free_valid_o        (free_valid),
-      .free_tracker_o      (free_tracker),
-      .admit_valid_i       (admit_valid),
-      .admit_i             (CoreAdmitWidth'(admit)),
-      .retire_valid_o      (retire_valid),
-      .retire_part_o       (retire_part),
-      .init_valid_i        (init_valid),
-      .init_set_i          (init_set),
-      .init_ready_o        (init_ready),
-      .da_req_o            (da_req),
-      .da_we_o             (da_we),
-      .da_row_o            (da_row),
-      .da_wdata_o          (da_wdata),
-      .da_rdata_i          (da_rdata),
-      .da_corrected_i      (da_corrected),
-      .da_uncorrectable_i  (da_uncorrectable),
-      .lb_pipe_trk_o       (lb_pipe_trk),
-      .lb_pipe_data_i      (lb_pipe_data),
-      .lb_pipe_poison_i    (lb_pipe_poison),
-      .lb_wdata_valid_o    (lb_wdata_valid),
-      .lb_wdata_trk_o      (lb_wdata_trk),
-      .lb_wdata_o          (lb_wdata),
-      .lb_wpoison_o        (lb_wpoison),
-      .core_wdata_valid_i  (core_wdata_valid_i),
-      .core_wdata_i        (core_wdata_i),
-      .core_wdata_ready_o  (core_wdata_ready),
-      .mem_rd_valid_o      (mem_rd_valid),
-      .mem_rd_trk_o        (mem_rd_trk),
-      .mem_rd_addr_o       (mem_rd_addr),
-      .mem_rd_done_valid_i (mem_rd_done_valid),
-      .mem_rd_done_trk_i   (mem_rd_done_trk),
-      .mem_rd_done_error_i (mem_rd_done_error),
-      .wb_avail_evict_i    (wb_avail_evict),
-      .wb_avail_other_i    (wb_avail_other),
-      .wb_alloc_valid_o    (wb_alloc_valid),
-      .wb_alloc_evict_o    (wb_alloc_evict),
-      .wb_alloc_addr_o     (wb_alloc_addr),
-      .wb_alloc_idx_i      (wb_alloc_idx),
-      .wb_fill_valid_o     (wb_fill_valid),
-      .wb_fill_idx_o       (wb_fill_idx),
-      .wb_fill_data_o      (wb_fill_data),
-      .wb_fill_poison_o    (wb_fill_poison),
-      .wb_lb_valid_o       (wb_lb_valid),
-      .wb_lb_idx_o         (wb_lb_idx),
-      .wb_lb_trk_o         (wb_lb_trk),
-      .wb_commit_valid_o   (wb_commit_valid),
-      .wb_commit_idx_o     (wb_commit_idx),
-      .wb_commit_write_o   (wb_commit_write),
-      .wb_freed_i          (wb_freed),
-      .cmp_addr_o          (cmp_addr),
-      .cmp_wb_hit_i        (cmp_wb_hit),
-      .cmp_wb_idx_i        (cmp_wb_idx),
-      .cmp_pw_vec_i        (cmp_pw_vec),
-      .wb_rd_idx_o         (wb_rd_idx),
-      .wb_rd_data_i        (wb_rd_data),
-      .wb_rd_poison_i      (wb_rd_poison),
-      .pw_done_valid_i     (pw_done_valid),
-      .pw_done_idx_i       (pw_done_idx),
-      .snp_avail_i         (snp_avail),
-      .snp_send_valid_o    (snp_send_valid),
-      .snp_send_op_o       (snp_send_op),
-      .snp_send_addr_o     (snp_send_addr),
-      .snp_send_targets_o  (snp_send_targets),
-      .snp_send_trk_o      (snp_send_trk),
-      .snp_send_to_wb_o    (snp_send_to_wb),
-      .snp_send_wb_idx_o   (snp_send_wb_idx),
-      .acks_done_valid_i   (acks_done_valid),
-      .acks_done_trk_i     (acks_done_trk),
-      .acks_done_data_i    (acks_done_data),
-      .compack_valid_i     (compack_valid),
-      .compack_trk_i       (compack_trk),
-      .compack_data_i      (compack_data),
-      .compack_expected_o  (compack_expected),
-      .data_avail_i        (data_avail),
-      .rsp_avail_i         (rsp_avail),
-      .data_reserve_o      (data_reserve),
-      .rsp_reserve_o       (rsp_reserve),
-      .hit_valid_o         (hit_valid),
-      .hit_resp_o          (hit_resp),
-      .hit_no_alloc_o      (hit_no_alloc),
-      .hit_core_o          (hit_core),
-      .hit_txn_o           (hit_txn),
-      .hit_trk_o           (hit_trk),
-      .hit_data_o          (hit_data),
-      .hit_poison_o        (hit_poison),
-      .rsp_valid_o         (rsp_valid),
-      .rsp_type_o          (rsp_type),
-      .rsp_core_o          (rsp_core),
-      .rsp_txn_o           (rsp_txn),
-      .rsp_trk_o           (rsp_trk),
-      .pull_valid_o        (pull_valid),
-      .pull_core_o         (pull_core),
-      .pull_txn_o          (pull_txn),
-      .pull_trk_o          (pull_trk),
-      .pull_ready_i        (pull_ready),
-      .miss_valid_o        (miss_valid),
-      .miss_resp_o         (miss_resp),
-      .miss_no_alloc_o     (miss_no_alloc),
-      .miss_core_o         (miss_core),
-      .miss_txn_o          (miss_txn),
-      .miss_trk_o          (miss_trk),
-      .miss_ready_i        (miss_ready),
-      .event_valid_o       (core_event_valid),
-      .event_o             (core_event),
-      .error_valid_o       (core_error_valid),
-      .error_o             (core_error),
-      .error_set_o         (core_error_set),
-      .error_way_o         (core_error_way)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .enable_i           (enable_i),
+      .part_cfg_i         (core_part_cfg),
+      .occupancy_o        (occupancy_o),
+      .free_valid_o       (free_valid),
+      .free_tracker_o     (free_tracker),
+      .admit_valid_i      (admit_valid),
+      .admit_i            (CoreAdmitWidth'(admit)),
+      .retire_valid_o     (retire_valid),
+      .retire_part_o      (retire_part),
+      .init_valid_i       (init_valid),
+      .init_set_i         (init_set),
+      .init_ready_o       (init_ready),
+      .da_req_o           (da_req),
+      .da_we_o            (da_we),
+      .da_row_o           (da_row),
+      .da_wdata_o         (da_wdata),
+      .da_rdata_i         (da_rdata),
+      .da_corrected_i     (da_corrected),
+      .da_uncorrectable_i (da_uncorrectable),
+      .lb_pipe_trk_o      (lb_pipe_trk),
+      .lb_pipe_data_i     (lb_pipe_data),
+      .lb_pipe_poison_i   (lb_pipe_poison),
+      .lb_wdata_valid_o   (lb_wdata_valid),
+      .lb_wdata_trk_o     (lb_wdata_trk),
+      .lb_wdata_o         (lb_wdata),
+      .lb_wpoison_o       (lb_wpoison),
+      .core_wdata_valid_i (core_wdata_valid_i),
+      .core_wdata_i       (core_wdata_i),
+      .core_wdata_ready_o (core_wdata_ready),
+      .mem_rd_valid_o     (mem_rd_valid),
+      .mem_rd_trk_o       (mem_rd_trk),
+      .mem_rd_addr_o      (mem_rd_addr),
+      .mem_rd_done_valid_i(mem_rd_done_valid),
+      .mem_rd_done_trk_i  (mem_rd_done_trk),
+      .mem_rd_done_error_i(mem_rd_done_error),
+      .wb_avail_evict_i   (wb_avail_evict),
+      .wb_avail_other_i   (wb_avail_other),
+      .wb_alloc_valid_o   (wb_alloc_valid),
+      .wb_alloc_evict_o   (wb_alloc_evict),
+      .wb_alloc_addr_o    (wb_alloc_addr),
+      .wb_alloc_idx_i     (wb_alloc_idx),
+      .wb_fill_valid_o    (wb_fill_valid),
+      .wb_fill_idx_o      (wb_fill_idx),
+      .wb_fill_data_o     (wb_fill_data),
+      .wb_fill_poison_o   (wb_fill_poison),
+      .wb_lb_valid_o      (wb_lb_valid),
+      .wb_lb_idx_o        (wb_lb_idx),
+      .wb_lb_trk_o        (wb_lb_trk),
+      .wb_commit_valid_o  (wb_commit_valid),
+      .wb_commit_idx_o    (wb_commit_idx),
+      .wb_commit_write_o  (wb_commit_write),
+      .wb_freed_i         (wb_freed),
+      .cmp_addr_o         (cmp_addr),
+      .cmp_wb_hit_i       (cmp_wb_hit),
+      .cmp_wb_idx_i       (cmp_wb_idx),
+      .cmp_pw_vec_i       (cmp_pw_vec),
+      .wb_rd_idx_o        (wb_rd_idx),
+      .wb_rd_data_i       (wb_rd_data),
+      .wb_rd_poison_i     (wb_rd_poison),
+      .pw_done_valid_i    (pw_done_valid),
+      .pw_done_idx_i      (pw_done_idx),
+      .snp_avail_i        (snp_avail),
+      .snp_send_valid_o   (snp_send_valid),
+      .snp_send_op_o      (snp_send_op),
+      .snp_send_addr_o    (snp_send_addr),
+      .snp_send_targets_o (snp_send_targets),
+      .snp_send_trk_o     (snp_send_trk),
+      .snp_send_to_wb_o   (snp_send_to_wb),
+      .snp_send_wb_idx_o  (snp_send_wb_idx),
+      .acks_done_valid_i  (acks_done_valid),
+      .acks_done_trk_i    (acks_done_trk),
+      .acks_done_data_i   (acks_done_data),
+      .compack_valid_i    (compack_valid),
+      .compack_trk_i      (compack_trk),
+      .compack_data_i     (compack_data),
+      .compack_expected_o (compack_expected),
+      .data_avail_i       (data_avail),
+      .rsp_avail_i        (rsp_avail),
+      .data_reserve_o     (data_reserve),
+      .rsp_reserve_o      (rsp_reserve),
+      .hit_valid_o        (hit_valid),
+      .hit_resp_o         (hit_resp),
+      .hit_no_alloc_o     (hit_no_alloc),
+      .hit_core_o         (hit_core),
+      .hit_txn_o          (hit_txn),
+      .hit_trk_o          (hit_trk),
+      .hit_data_o         (hit_data),
+      .hit_poison_o       (hit_poison),
+      .rsp_valid_o        (rsp_valid),
+      .rsp_type_o         (rsp_type),
+      .rsp_core_o         (rsp_core),
+      .rsp_txn_o          (rsp_txn),
+      .rsp_trk_o          (rsp_trk),
+      .pull_valid_o       (pull_valid),
+      .pull_core_o        (pull_core),
+      .pull_txn_o         (pull_txn),
+      .pull_trk_o         (pull_trk),
+      .pull_ready_i       (pull_ready),
+      .miss_valid_o       (miss_valid),
+      .miss_resp_o        (miss_resp),
+      .miss_no_alloc_o    (miss_no_alloc),
+      .miss_core_o        (miss_core),
+      .miss_txn_o         (miss_txn),
+      .miss_trk_o         (miss_trk),
+      .miss_ready_i       (miss_ready),
+      .event_valid_o      (core_event_valid),
+      .event_o            (core_event),
+      .error_valid_o      (core_error_valid),
+      .error_o            (core_error),
+      .error_set_o        (core_error_set),
+      .error_way_o        (core_error_way)
   );
 
   // Data array
@@ -676,8 +676,9 @@ module kls_slice #(
 `ifndef SYNTHESIS
   // Errors from several units in one cycle would lose all but one
   a_one_error_per_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0({core_error_valid, mem_error_valid, dir_error_valid, ingress_error_valid}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {core_error_valid, mem_error_valid, dir_error_valid, ingress_error_valid}
+  ))
   else $error("kls_slice: more than one error report in a cycle");
 
 `endif
