@@ -25,7 +25,8 @@ HEADER = """\
 # Units and their source files, in draw order
 UNITS = {
     "ingress": ["rtl/kls_ingress.sv", "rtl/kls_wdrr.sv"],
-    "tag_pipe": ["rtl/kls_tag_pipe.sv", "rtl/kls_tag_arrays.sv", "rtl/kls_dir_decide.sv"],
+    "tag_pipe": ["rtl/kls_tag_pipe.sv", "rtl/kls_tag_arrays.sv", "rtl/kls_tag_hazard.sv",
+                 "rtl/kls_dir_decide.sv"],
     "partition": ["rtl/kls_partition.sv"],
     "tracker": ["rtl/kls_tracker.sv", "rtl/kls_core.sv"],
     "data_array": ["rtl/kls_data_array.sv"],
