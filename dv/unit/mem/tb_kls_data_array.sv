@@ -222,6 +222,30 @@ module tb;
     end
   end
 
+  // Check that the error row holds the last read's row between reads
+  row_t last_read_row;
+  logic read_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_seen <= 1'b0;
+    end else if (req && !we) begin
+      read_seen     <= 1'b1;
+      last_read_row <= row;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && read_seen && !read_last) begin
+      checks++;
+      if (error_row !== last_read_row) begin
+        failed_checks++;
+        fail($sformatf("error row %0d changed without a read, last read %0d", error_row,
+                       last_read_row));
+      end
+    end
+  end
+
   // Pick a flip pattern: none, single, double in one word, or singles in two words
   function automatic banks_t random_flips(int unsigned kind);
     banks_t flips;
