@@ -19,37 +19,37 @@ First review
      - A miss picks as victim a way whose line another core is about to receive (awaiting CompAck or pulled data). The victim's back-invalidation reaches that core before the data, and the fill then drops a line that the core holds.
      - data corruption
      - A tracker records line, set and way at S3. A way held by a tracker or by an operation in S4 or S5 is never a victim, and a hit on it sleeps behind the holder.
-     - ``test_victim_held_ways`` (top level); assertion that no victim is held, in the tag pipeline
+     - ``test_review.victim_in_use_comp_ack``, ``test_review.victim_in_use_pulled_data``; core unit test ``all_held``
    * - 2
      - A fill writes a way at S4 while a miss to the same set reads the set. The miss reaches S3 after the write has left the pipeline and allocates over the new line.
      - data corruption
      - The write bypass covers every write in the four cycles after an operation drove its read.
-     - ``test_same_set_distance`` (operations to one set at distances 0 to 5 cycles); pipeline model (``make model``)
+     - ``test_review.set_bypass_distances``; core unit test ``same_set`` (distances 1 to 6); pipeline model (``make model``)
    * - 3
      - A core silently writes a line that it owns. Another core's ReadShared hits and receives the stale array copy while SnpShared is still out.
      - data corruption
      - No data leaves for an owned line until the owner's ack. Dirty ack data goes to the requester and is written by a completion pass.
-     - ``test_owned_line_read``
+     - ``test_review.stale_data_from_owned_line``, ``test_opcodes.read_shared_hit_owner_dirty``, ``test_opcodes.read_unique_hit_owner_dirty``
    * - 4
      - Two cores share a line under a cluster bit. One upgrades and writes, a third reads so the line falls back to the cluster bit, and the second core's queued CleanUnique gets a dataless completion although it lost its copy.
      - data corruption
      - An upgrade gets a completion only when the directory names the requester exactly. Otherwise it is answered DataUnique.
-     - ``test_upgrade_after_fallback``
+     - ``test_review.upgrade_under_cluster_vector`` (the pool variants wait for the pool)
    * - 5
      - Three writes to one line sleep behind the first and wake in the wrong order.
      - data corruption
      - Requests to one line are chained in admission order and wake in that order.
-     - ``test_same_line_order``
+     - ``test_review.same_line_sleepers``
    * - 6
      - A stream of read hits keeps the data channel busy and a finished miss never sends its line.
      - hang of a partition
      - Hit data and miss lines alternate on the data channel when both wait.
-     - ``test_miss_not_starved``; response unit testbench
+     - ``test_review.miss_not_starved_by_hits``; response unit testbench
    * - 7
      - One partition fills all 64 ingress entries, or a core and an I/O request in one cycle overflow a buffer with 63 entries used.
      - starvation, lost request
      - Reserved and capped entries per partition, and ready bits computed after both channels' transfers.
-     - ingress unit testbench; ``test_ingress_flood``
+     - ingress unit testbench; ``test_review.ingress_flood_beside_idle``
    * - 8
      - A partition with no reserved trackers floods denied stashes, fills the writeback buffer, and other partitions' operations replay without end.
      - starvation
@@ -59,17 +59,17 @@ First review
      - A partition at its maximum takes an invalid way and exceeds the maximum, or a partition below its minimum cannot replace its own lines.
      - quota violation, unreplaceable lines
      - At the maximum only own lines are replaced. The minimum protects a partition only against others.
-     - ``test_occupancy_bounds``
+     - ``test_review.occupancy_at_maximum``, ``test_review.minimum_protects_against_others``
    * - 10
      - A deletion written during the initialization sweep is cleared by the sweep, and requests allocate the entry.
      - deleted entry allocated
      - Deletion commands are queued until the sweep ends, and the request ports open only after software sets the enable bit.
-     - initialization unit testbench (queueing); the allocation check waits for line deletion (not yet built)
+     - initialization unit testbench (queueing); ``test_review.deletion_list_during_initialization`` fails until line deletion is built
    * - 11
      - With a 256-bit data channel a read hit takes four cycles, and back-to-back hits miss the 14-cycle latency.
      - target miss
      - The core data channel carries a whole line per transfer.
-     - ``test_hit_throughput``
+     - ``test_targets.target_hit_rate_and_latency``
    * - 12
      - Fills and replays of three streaming partitions take every pipeline slot from a fourth partition.
      - target miss
@@ -79,7 +79,7 @@ First review
      - Writeback entries held until the B response limit a write stream to 40% of the bus.
      - target miss
      - An entry frees after its last W beat, its address stays in a 48-entry pending-write table until B, and clean owned victims write nothing.
-     - ``test_miss_bandwidth``; memory-port testbench
+     - ``test_targets.target_miss_bandwidth``, ``test_review.write_stream_with_dirty_victims``; memory-port testbench
    * - 14
      - The 48-way pick and 64 address compares at S0 take about 2.8 ns of the 3.125 ns period.
      - timing
@@ -94,7 +94,7 @@ First review
      - A second ReadShared of one line waits for the first core's CompAck, so a contended hit takes longer than 14 cycles.
      - latency (not adopted)
      - Not adopted. The 14-cycle figure is for an uncontended hit, and serializing one line's requests until CompAck keeps snoops from overtaking data. The contended latency is measured and reported.
-     - ``test_contended_latency``
+     - ``test_review2.contended_latency``
 
 Second review
 -------------
@@ -112,24 +112,84 @@ Second review
      - No way may be allocated for a core's ReadUnique, so the line is returned with no_alloc. The core holds a modified line that no request can write back, because a WriteBack from a core the directory does not record is dropped.
      - data loss
      - A no_alloc ReadUnique or CleanUnique reserves a writeback entry, and the core returns the line with CompAckData, which the slice writes to memory.
-     - ``test_noalloc_unique_store``
+     - ``test_review2.noalloc_unique_store``
    * - R2
      - Under a cluster vector, a core's queued WriteBack runs after two other cores took and downgraded the line. The cluster bit still covers the first core, so its stale data overwrites newer data.
      - data corruption
      - WriteBack data is accepted only when the entry holds an owner pointer that names the sender.
-     - ``test_stale_writeback_cluster``
+     - ``test_review2.stale_writeback_cluster``; core unit test ``stale_writeback``
    * - R3
      - An I/O write and a core WriteBack to one line both wait for pulled data. Each one's pass finds the other's tracker active and sleeps behind it.
      - hang
      - A tracker records its line at admission, and a request waits only for trackers on its line admitted before it.
-     - ``test_writeback_read_pull_order`` (core WriteBack and read); the I/O case waits for the I/O path
+     - ``test_review2.writeback_read_pull_order`` (core WriteBack and read); the I/O case waits for the I/O path
    * - R4
      - A request matches a tracker at S1, the tracker retires before S3, and the request links behind a tracker that will never wake it.
      - hang
      - Same-line order is set at admission, and a retirement or B response between S1 and S3 clears the operation's match.
-     - message and pipeline models (``make model``); assertion in the tracker that no sleeper waits on a free tracker
+     - ``test_review2.retire_during_lookup``; message and pipeline models (``make model``); assertion in the tracker that no request waits on a free tracker
    * - R5
      - A partition at its maximum whose way mask moved to empty ways can never allocate again, because its old lines outside the mask are protected by its minimum.
      - quota lock-up
      - A miss at the maximum with no own line inside the mask evicts one of the partition's own lines outside the mask in the background. The rule is in the specification.
      - not built yet (partition accounting)
+
+Review of the changes
+---------------------
+
+The fixes above, and the ingress changes made while the fairness target was measured, changed the architecture, so they were reviewed again in the same way. The faults found are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A WriteBack's pull reaches the core before the SnpInvalidate of a miss that chose the WriteBack's line as its victim. The core answers the snoop without data, the eviction writes nothing, and the WriteBack's data is then dropped because the line has left the slice.
+     - data loss
+     - A WriteBack makes a lookup pass before its pull, so its way is held and is never chosen as a victim, and the pull is sent only after every earlier request to the line has retired.
+     - ``test_ordering.snoop_before_write_back``, ``test_review.victim_in_use_pulled_data``, ``test_review2.writeback_victim_race``
+   * - C2
+     - A request that waits behind a predecessor on its line, or for pulled data, has recorded no way, so its line could be chosen as a victim.
+     - data loss
+     - As C1: a way counts as held from the lookup pass of the request until its tracker retires.
+     - ``test_review.victim_in_use_comp_ack``, ``test_random.random_set_conflicts``
+   * - C3
+     - The predecessor of a newly admitted request retires in the cycle of the link compare and its tracker is reused at once for the same line, so the two requests wait on each other.
+     - hang
+     - A tracker that retires in the compare cycle is never taken as a predecessor.
+     - assertion in the tracker; hot-line random tests
+   * - C4
+     - A partition that keeps its ingress entries full with core requests never has two entries free, so its I/O requests never enter.
+     - starvation
+     - Not fixed yet, because the I/O path is not built. The I/O port of a partition must take turns with its core port when one entry is free.
+     - not built yet
+   * - C5
+     - With one valid and a ready bit per partition, a sender that may not withdraw a request blocks every partition behind one whose ready is low.
+     - hang across partitions
+     - The specification lets the sender of the request channels replace or withdraw a request while its partition's ready bit is low.
+     - ``test_review.ingress_flood_beside_idle``
+   * - C6
+     - A partition whose reads are all served no_alloc can hold every writeback entry outside the eviction reserve, so other partitions' no_alloc writes wait.
+     - starvation
+     - Not fixed yet. Listed as a known issue. Evictions keep their reserve, so dirty misses are not affected.
+     - none yet
+   * - C7
+     - Reads served no_alloc are counted neither as hits nor as misses, so the hit rate reads too high under load.
+     - wrong counts
+     - Not fixed yet. Listed as a known issue.
+     - none yet
+   * - C8
+     - A core answers a no_alloc unique response with a plain CompAck, and the tracker waits for data for ever.
+     - hang on malformed input
+     - A CompAck of the wrong kind ends the transaction and is logged.
+     - ``test_review2.malformed_compack``; core unit test ``bad_compack``
+   * - C9
+     - The ingress rules changed for fairness (a dynamic threshold on shared entries, turns carried while a partition has no tracker, and the I/O port opening only when two entries fit) were stated only in the register map.
+     - specification gap
+     - The rules are now in the interface specification, in one wording.
+     - ingress unit testbench; ``test_targets.target_fairness``
