@@ -292,7 +292,7 @@ The slice never sends data of a line whose owner pointer names another core unti
 
 A request that snoops writes the new directory state after all of its acks have arrived, in a completion pass, and the EvCommit of that pass comes before the data response or RspComp. A miss writes the new line, its owner partition and its directory state in a fill pass, after the memory data has arrived and the victim's back-invalidation acks are all in. Until that EvCommit the event port still shows the victim in that way. A request that changes no field of the tag entry (a ReadShared that finds its cluster bit already set, a dropped WriteBack, an Evict from a core that is not the owner) may or may not report an EvCommit. The owner partition of a line never changes while the line stays valid.
 
-A core never requests a line that it holds, except CleanUnique for a shared copy, and never has two requests with the same ``txn_id`` outstanding in one slice. After a data response with ``no_alloc`` it answers with the kind of CompAck that the table above gives.
+A core never requests a line that it holds, except CleanUnique for a shared copy, and never has two requests with the same ``txn_id`` outstanding in one slice. After a data response with ``no_alloc`` it answers with the kind of CompAck that the table above gives. A CompAck of the other kind still ends the transaction and is logged as ``ErrBadAck``: a plain CompAck where CompAckData was due writes nothing to memory, and the data of a CompAckData where a plain CompAck was due is dropped.
 
 Allocation
 ~~~~~~~~~~
@@ -394,7 +394,8 @@ ErrMapFatal         8      uncorrectable deletion-map error
 ErrAxiRead          9      AXI read error, line poisoned
 ErrAxiWrite         10     AXI write error
 ErrBadOpcode        11     unknown request opcode
-ErrBadAck           12     ack or CompAck that nothing waits for
+ErrBadAck           12     ack or CompAck that nothing waits for, or a CompAck of
+                           the other kind than the response asked for
 ErrBadWriteData     13     write data that no pull asked for
 ErrSuspectFull      14     suspect table full, error dropped
 ==================  =====  ===============================================
