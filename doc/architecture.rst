@@ -62,7 +62,7 @@ Request flow
 
 A request enters the ingress buffer and waits in the virtual queue of its partition. The arbiter grants one request per cycle among the partitions whose oldest request has a tracker credit. The granted request is admitted: it takes a free tracker, which holds it until it retires, so nothing is ever sent back to the ingress.
 
-In the cycle after admission, the tracker compares the new line address with every active tracker. If an earlier tracker holds the same line, the new one links behind the youngest of them and waits until it retires. This puts all requests to one line in admission order, whatever their source, and it avoids the loop in which two requests that wait for pulled data would each wait for the other. A WriteBack first sends its pull and waits for the line to arrive in its line buffer.
+In the cycle after admission, the tracker compares the new line address with every active tracker. If an earlier tracker holds the same line, the new one links behind the youngest of them and waits until it retires. This puts all requests to one line in admission order, whatever their source, and it avoids the loop in which two requests that wait for pulled data would each wait for the other. A WriteBack first makes a lookup pass, which holds its way so that no miss can choose the line as a victim, and only then sends its pull. When the line has arrived in its line buffer, a second pass writes it if the sender still owns the line.
 
 The tag pipeline takes one operation per cycle. The tracker offers newly admitted requests and other passes (fills, completions and wake-ups, oldest first) in turn, so streaming partitions cannot take every slot from new requests. During the initialization sweep only sweep operations run.
 
@@ -123,7 +123,7 @@ Budget                                 Figure
 Clock                                  320 MHz (3.125 ns), one clock, ASAP7 slow corner
 Read hit, acceptance to data           at most 14 cycles
 Pipeline issue                         one operation per cycle
-Passes per operation                   hit 1, WriteBack 1, miss 2, owned or snooped line 2
+Passes per operation                   hit 1, WriteBack 2, miss 2, owned or snooped line 2
 Memory reads in flight                 38 at 150 cycles of latency and one line per 4 cycles
 Writeback entries, pending writes      16, 48
 =====================================  =========================================================

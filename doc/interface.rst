@@ -299,14 +299,14 @@ Allocation
 
 A line is allocated in a way of the requesting partition's way mask that is not deleted and whose line is not in use by another request. If the partition is at its maximum occupancy, only its own valid lines may be replaced. Otherwise invalid ways are taken first, then any line except lines of other partitions at or below their minimum occupancy. The partition's own pseudo-LRU tree picks among the remaining ways. A replaced line that private caches hold is first invalidated in them with SnpInvalidate, and a dirty replaced line is written to memory. Occupancy is counted per partition and slice from the allocation decision, so no partition exceeds its maximum.
 
-A way whose line another request is using, from that request's admission until its tracker retires after the CompAck, is never chosen. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc``. A miss at the maximum with no own line inside the mask, but own lines elsewhere in the set (after a way-mask change), is meant to evict one of those lines in the background so that the partition moves into its new ways. That eviction is not yet built (see Features not yet served).
+A way that another request is using is never chosen: a way whose line a request found at its lookup pass, from that pass until the request retires, and a way that a miss has chosen for its new line, until the miss retires. Note that such a way can still show as invalid on the event port while its miss waits for memory. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc``. A miss at the maximum with no own line inside the mask, but own lines elsewhere in the set (after a way-mask change), is meant to evict one of those lines in the background so that the partition moves into its new ways. That eviction is not yet built (see Features not yet served).
 
 Ordering
 ~~~~~~~~
 
 Requests to one line take effect in the order in which the slice admitted them, whatever their source. A request is admitted when it leaves the ingress buffer for a tracker. Within one partition, requests are admitted in the order they arrived. Between partitions, the admission order is set by the arbiter (see Ingress) and is free as seen from the ports. Requests to different lines complete in any order.
 
-A request takes effect against the line only after every earlier request to that line has retired, including the CompAck of an earlier data response. A core therefore never receives a snoop for a line between the slice's data response for that line and the core's CompAck.
+A request takes effect against the line only after every earlier request to that line has retired, including the CompAck of an earlier data response. A WriteBack or Evict retires when its RspWbComp is queued for the response channel, so a later request to the line can take effect before that RspWbComp is transferred at the port. A core therefore never receives a snoop for a line between the slice's data response for that line and the core's CompAck.
 
 The following cases arise where requests meet on one line or resource:
 

@@ -176,6 +176,8 @@ Cfg.txn_id_width
   trk_t          s5_trk;
   logic          tracker_error_valid;
   kls_pkg::err_e tracker_error;
+  logic          ack_error_valid;
+  kls_pkg::err_e ack_error;
   logic          tag_error_valid;
   kls_pkg::err_e tag_error;
   way_t          tag_error_way;
@@ -255,7 +257,9 @@ Cfg.txn_id_width
       .miss_trk_o         (miss_trk_o),
       .miss_ready_i       (miss_ready_i),
       .error_valid_o      (tracker_error_valid),
-      .error_o            (tracker_error)
+      .error_o            (tracker_error),
+      .ack_error_valid_o  (ack_error_valid),
+      .ack_error_o        (ack_error)
   );
 
   kls_tag_pipe #(
@@ -356,19 +360,20 @@ Cfg.txn_id_width
   assign retire_valid_o = retire_valid;
 
   // Merge the error reports, one a cycle
-  // A pass can report a tag error and a data error together, and a write-data error can come in
-  // the same cycle, so errors wait in a short queue. Errors past a full queue are dropped.
+  // A pass can report a tag error and a data error together, and write-data and ack errors can come
+  // in the same cycle, so errors wait in a short queue. Errors past a full queue are dropped.
   typedef struct packed {
     kls_pkg::err_e code;
     set_t          set;
     way_t          way;
   } error_t;
 
+  localparam int unsigned ErrorSources = 4;
   localparam int unsigned ErrorSlots = 4;
   localparam int unsigned ErrorCountWidth = $clog2(ErrorSlots + 1);
 
-  error_t      [                2:0] error_in;
-  logic        [                2:0] error_in_valid;
+  error_t      [   ErrorSources-1:0] error_in;
+  logic        [   ErrorSources-1:0] error_in_valid;
   error_t      [     ErrorSlots-1:0] error_queue_q;
   logic        [ErrorCountWidth-1:0] error_count_q;
   error_t      [     ErrorSlots-1:0] error_queue;
@@ -377,7 +382,8 @@ Cfg.txn_id_width
   assign error_in[0] = '{code: tag_error, set: pipe_error_set, way: tag_error_way};
   assign error_in[1] = '{code: data_error, set: pipe_error_set, way: data_error_way};
   assign error_in[2] = '{code: tracker_error, set: '0, way: '0};
-  assign error_in_valid = {tracker_error_valid, data_error_valid, tag_error_valid};
+  assign error_in[3] = '{code: ack_error, set: '0, way: '0};
+  assign error_in_valid = {ack_error_valid, tracker_error_valid, data_error_valid, tag_error_valid};
 
   always_comb begin
     error_queue = error_queue_q;
@@ -392,7 +398,7 @@ Cfg.txn_id_width
     end
 
     // Append the new ones
-    for (int unsigned source = 0; source < 3; source++) begin
+    for (int unsigned source = 0; source < ErrorSources; source++) begin
       if (error_in_valid[source] && error_count < ErrorSlots) begin
         error_queue[error_count] = error_in[source];
         error_count++;

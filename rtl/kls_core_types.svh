@@ -21,6 +21,7 @@
     part_t part; \
     txn_t txn; \
     way_t way; \
+    logic hit; \
     logic ack_data; \
     logic first; \
   } issue_t; \
@@ -32,7 +33,9 @@
     trk_t sleep_tracker; \
     pw_idx_t sleep_pending; \
     way_t way; \
+    logic hit; \
     logic hold; \
+    logic pull; \
     logic victim; \
     tag_t victim_tag; \
     logic victim_dirty; \

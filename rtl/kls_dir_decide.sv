@@ -26,6 +26,9 @@ module kls_dir_decide #(
     output entry_t entry_o,
     output logic   write_data_o,
 
+    // Pull of WriteBack data after the lookup
+    output logic pull_o,
+
     // Snoop of the requested line
     output logic                             snoop_o,
     output kls_pkg::snp_op_e                 snoop_op_o,
@@ -99,12 +102,24 @@ module kls_dir_decide #(
     entry_write_o = 1'b0;
     updated = entry;
     write_data_o = 1'b0;
+    pull_o = 1'b0;
     snoop_o = 1'b0;
     snoop_op_o = kls_pkg::SnpInvalidate;
     snoop_targets_o = '0;
     alloc_o = 1'b0;
 
-    if (pass_i == kls_pkg::PassComplete) begin
+    if (pass_i == kls_pkg::PassComplete && op_i == kls_pkg::ReqWriteBack) begin
+      // Write the pulled data if the sender still owns the line
+      comp_rsp_o  = 1'b1;
+      comp_type_o = kls_pkg::RspWbComp;
+      if (hit_i && owned_by_requester) begin
+        entry_write_o = 1'b1;
+        write_data_o = 1'b1;
+        updated.dirty = 1'b1;
+        updated.dir_mode = kls_pkg::DirNone;
+        updated.dir = '0;
+      end
+    end else if (pass_i == kls_pkg::PassComplete) begin
       // Finish after the snoop acks
       data_rsp_o = 1'b1;
       compack_o = 1'b1;
@@ -171,17 +186,9 @@ module kls_dir_decide #(
             updated.dir = dir_payload_t'(core_i);
           end
         end
-        kls_pkg::ReqWriteBack: begin
-          comp_rsp_o  = 1'b1;
-          comp_type_o = kls_pkg::RspWbComp;
-          if (hit_i && owned_by_requester) begin
-            entry_write_o = 1'b1;
-            write_data_o = 1'b1;
-            updated.dirty = 1'b1;
-            updated.dir_mode = kls_pkg::DirNone;
-            updated.dir = '0;
-          end
-        end
+        // Pull only once the lookup holds the way, because a core that answered the pull can no
+        // longer give the data to a snoop of an earlier request or of an eviction.
+        kls_pkg::ReqWriteBack: pull_o = 1'b1;
         kls_pkg::ReqEvict: begin
           comp_rsp_o  = 1'b1;
           comp_type_o = kls_pkg::RspWbComp;

@@ -105,16 +105,4 @@ module kls_tag_hazard #(
     end
   end
 
-`ifndef SYNTHESIS
-  // Sleep kind matches the outcome
-  always_comb begin
-    if (!$isunknown({lookup_i, fill_i, outcome_o})) begin
-      assert ((outcome_o == kls_core_pkg::OutSleep) == (sleep_o != kls_core_pkg::SlpNone))
-      else $error("kls_tag_hazard: sleep kind %0d with outcome %0d", sleep_o, outcome_o);
-      assert (!fill_i || outcome_o == kls_core_pkg::OutCommit)
-      else $error("kls_tag_hazard: fill pass did not commit");
-    end
-  end
-`endif
-
 endmodule

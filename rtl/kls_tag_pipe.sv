@@ -485,6 +485,7 @@ Cfg.ways, Cfg.partitions
   kls_pkg::snp_op_e    snoop_op;
   core_vec_t           snoop_targets;
   logic                alloc;
+  logic                pull;
   core_vec_t           victim_targets;
   logic                victim_wb;
   tag_entry_t          victim_entry;
@@ -498,7 +499,7 @@ Cfg.ways, Cfg.partitions
       .pass_i            (s3_q.op.pass),
       .op_i              (s3_q.op.op),
       .core_i            (s3_q.op.core),
-      .hit_i             (complete || hit),
+      .hit_i             (complete ? s3_q.op.hit : hit),
       .entry_i           (entry),
       .ack_data_i        (s3_q.op.ack_data),
       .victim_i          (victim_entry),
@@ -511,6 +512,7 @@ Cfg.ways, Cfg.partitions
       .entry_write_o     (entry_write),
       .entry_o           (entry_next),
       .write_data_o      (write_data),
+      .pull_o            (pull),
       .snoop_o           (snoop),
       .snoop_op_o        (snoop_op),
       .snoop_targets_o   (snoop_targets),
@@ -656,12 +658,8 @@ Cfg.ways, Cfg.partitions
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
       s4_d.event_written = 1'b1;
-      s4_d.event_hit = lookup;
+      s4_d.event_hit = lookup ? hit : s3_q.op.hit;
       s4_d.event_way = entry_way;
-    end
-
-    if (commit && no_alloc) begin
-      s4_d.event_valid = 1'b1;
     end
 
     if (touch) begin
@@ -722,8 +720,6 @@ Cfg.ways, Cfg.partitions
     s4_d.hold.victim = victim_valid;
     s4_d.hold.victim_addr = {victim_entry.tag, s3_q.set};
 
-    s4_d.event_hit = s4_d.event_hit && hit;
-
     // Tracker report
     s4_d.report.tracker = s3_q.op.tracker;
     s4_d.report.pass = s3_q.op.pass;
@@ -732,7 +728,9 @@ Cfg.ways, Cfg.partitions
     s4_d.report.sleep_tracker = hazard_owner;
     s4_d.report.sleep_pending = pending_idx;
     s4_d.report.way = hit ? hit_way : victim_way;
+    s4_d.report.hit = lookup && hit;
     s4_d.report.hold = lookup && (hit || allocate);
+    s4_d.report.pull = lookup && pull;
     s4_d.report.victim = victim_valid;
     s4_d.report.victim_tag = victim_entry.tag;
     s4_d.report.victim_dirty = victim_entry.dirty;
@@ -947,11 +945,23 @@ Cfg.ways, Cfg.partitions
   else $error("kls_tag_pipe: snoop of line %h with a response or a bad target", line);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lookup && hit) || complete |-> entry.dir_mode != kls_pkg::DirPool)
+      (lookup && hit) || (complete && s3_q.op.hit) |-> entry.dir_mode != kls_pkg::DirPool)
   else $error("kls_tag_pipe: pool mode found before the pool exists");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) complete |-> hits[entry_way])
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && s3_q.op.hit |-> hits[entry_way])
   else $error("kls_tag_pipe: completion pass misses its line %h", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && s3_q.op.op != kls_pkg::ReqWriteBack |-> s3_q.op.hit)
+  else $error("kls_tag_pipe: read completion of line %h without a hit", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      event_valid_o |-> event_o.line_valid && !(event_o.hit && event_o.alloc))
+  else
+    $error(
+        "kls_tag_pipe: commit record of way %0d with no line or both hit and alloc", event_o.way
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_reserve_o |-> data_avail_i)
   else $error("kls_tag_pipe: hit data slot reserved while none is free");
@@ -976,6 +986,14 @@ Cfg.ways, Cfg.partitions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       snp_send_valid_o |-> snp_send_targets_o != '0)
   else $error("kls_tag_pipe: snoop without targets");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_q.valid && !s3_q.init |->
+      (outcome == kls_core_pkg::OutSleep) == (sleep != kls_core_pkg::SlpNone))
+  else $error("kls_tag_pipe: sleep kind %0d with outcome %0d", sleep, outcome);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill |-> outcome == kls_core_pkg::OutCommit)
+  else $error("kls_tag_pipe: fill pass of tracker %0d did not commit", s3_q.op.tracker);
 `endif
 
 endmodule

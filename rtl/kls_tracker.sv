@@ -95,7 +95,9 @@ module kls_tracker #(
 
     // Errors
     output logic          error_valid_o,
-    output kls_pkg::err_e error_o
+    output kls_pkg::err_e error_o,
+    output logic          ack_error_valid_o,
+    output kls_pkg::err_e ack_error_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -119,6 +121,7 @@ module kls_tracker #(
     trk_t                     pred;
     kls_core_pkg::sleep_e     sleep;
     pw_idx_t                  sleep_pending;
+    logic                     hit;
     logic                     hold;
     way_t                     way;
     logic                     victim;
@@ -206,7 +209,7 @@ module kls_tracker #(
           !trk_q[index].first;
       pull_ready_vec[index] = active[index] && trk_q[index].pull;
       miss_ready_vec[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].miss &&
-          !trk_q[index].mem_wait;
+          !trk_q[index].mem_wait && !trk_q[index].fill;
       commit_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait &&
           ((trk_q[index].victim_wb && trk_q[index].victim_filled && !trk_q[index].snoop_wait) || trk_q[index].other_commit);
       copy_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].other_copy;
@@ -327,6 +330,7 @@ module kls_tracker #(
           part: trk_q[issue_trk].part,
           txn: trk_q[issue_trk].txn,
           way: trk_q[issue_trk].way,
+          hit: trk_q[issue_trk].hit,
           ack_data: trk_q[issue_trk].ack_data,
           first: trk_q[issue_trk].first
       };
@@ -550,6 +554,22 @@ module kls_tracker #(
 
   assign compack_expected_o = active & compack_vector(trk_q);
 
+  // Flag a CompAck of the wrong kind
+  // A no-allocate unique read expects CompAckData and every other response a plain CompAck. Either
+  // kind still ends the wait, so malformed acks never hang a tracker.
+  logic ack_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_error_q <= 1'b0;
+    end else begin
+      ack_error_q <= compack_valid_i && (compack_data_i != trk_q[compack_trk_i].other_wb);
+    end
+  end
+
+  assign ack_error_valid_o = ack_error_q;
+  assign ack_error_o = kls_pkg::ErrBadAck;
+
   function automatic trk_vec_t compack_vector(entry_t [Trackers-1:0] entries);
     trk_vec_t result;
     for (int unsigned index = 0; index < Trackers; index++) begin
@@ -667,6 +687,7 @@ module kls_tracker #(
                 case (report.pass)
                   kls_pkg::PassLookup: begin
                     entry.first = 1'b0;
+                    entry.hit = report.hit;
                     entry.hold = report.hold;
                     entry.way = report.way;
                     entry.victim = report.victim;
@@ -681,7 +702,9 @@ module kls_tracker #(
                     entry.ack_data = 1'b0;
                     entry.mem_wait = report.mem_read;
                     entry.fill = report.fill;
-                    entry.complete = report.snoop && !report.snoop_victim;
+                    entry.complete = (report.snoop && !report.snoop_victim) || report.pull;
+                    entry.pull = report.pull;
+                    entry.wdata_wait = report.pull;
                     entry.compack = report.compack && !(report.snoop && !report.snoop_victim);
                     entry.miss = report.miss_send;
                     entry.miss_resp = report.miss_resp;
@@ -700,7 +723,7 @@ module kls_tracker #(
                   end
                   default: begin
                     entry.complete = 1'b0;
-                    entry.compack  = 1'b1;
+                    entry.compack  = report.compack;
                     entry.s5_wait  = 1'b1;
                   end
                 endcase
@@ -721,7 +744,7 @@ module kls_tracker #(
           if (retire_mask[index]) begin
             entry = '0;
           end else if ((entry.fill && !entry.mem_wait && !entry.snoop_wait) ||
-                       (entry.complete && !entry.snoop_wait)) begin
+                       (entry.complete && !entry.snoop_wait && !entry.wdata_wait)) begin
             entry.state = kls_core_pkg::TrkReady;
           end
         end
@@ -740,8 +763,6 @@ module kls_tracker #(
         entry.txn = admit.txn_id;
         entry.pass = kls_pkg::PassLookup;
         entry.first = 1'b1;
-        entry.pull = admit.op == kls_pkg::ReqWriteBack;
-        entry.wdata_wait = admit.op == kls_pkg::ReqWriteBack;
       end
 
       trk_d[index] = entry;
@@ -852,6 +873,41 @@ module kls_tracker #(
       issue_o
   ))
   else $error("kls_tracker: issue changed before S0 took it");
+
+  // Check waits on other trackers
+  function automatic logic waits_on_tracker(kls_core_pkg::trk_state_e state,
+                                            kls_core_pkg::sleep_e sleep);
+    return state == kls_core_pkg::TrkChained ||
+        (state == kls_core_pkg::TrkSleep && sleep == kls_core_pkg::SlpTracker);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        trk_t pred;
+        pred = trk_q[index].pred;
+        if (waits_on_tracker(trk_q[index].state, trk_q[index].sleep)) begin
+          assert (32'(pred) < Trackers && trk_t'(index) != pred)
+          else $error("kls_tracker: tracker %0d waits on tracker %0d", index, pred);
+          assert (active[pred] || (retire_q && retire_trk_q == pred))
+          else $error("kls_tracker: tracker %0d waits on free tracker %0d", index, pred);
+          assert (!(waits_on_tracker(
+              trk_q[pred].state, trk_q[pred].sleep
+          ) && trk_q[pred].pred == trk_t'(index)))
+          else $error("kls_tracker: trackers %0d and %0d wait on each other", index, pred);
+        end
+        if (trk_q[index].state == kls_core_pkg::TrkChained && active[pred]) begin
+          assert (older_q[pred][index] && trk_q[pred].addr == trk_q[index].addr)
+          else
+            $error(
+                "kls_tracker: tracker %0d linked behind younger or other-line tracker %0d",
+                index,
+                pred
+            );
+        end
+      end
+    end
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(retire_mask))
   else $error("kls_tracker: more than one retirement");

@@ -323,7 +323,9 @@ module tb_core;
   bit block_rsp;
   bit block_snoop;
   bit block_wb;
+  bit hold_wdata;
   bit hold_compack[Cores];
+  bit wrong_compack[Cores];
   bit traffic_on;
   line_addr_t pool[$];
   way_mask_t deleted_ways;
@@ -552,6 +554,8 @@ module tb_core;
 
   // Tag state rebuilt from the event port
   tag_entry_t event_tags[int unsigned];
+  bit looked_up[Trackers];
+  int unsigned events_seen;
   int unsigned hits_seen;
   int unsigned allocs_seen;
   int unsigned no_allocs_seen;
@@ -658,7 +662,11 @@ module tb_core;
         pending.delete(line_key);
         if (message.no_alloc) begin
           no_allocs_seen++;
-          if (message.resp == kls_pkg::DataUnique) begin
+          if (message.resp == kls_pkg::DataUnique && wrong_compack[core]) begin
+            // Drop the write and answer with a plain CompAck
+            wrong_compack[core] = 1'b0;
+            send_ack(core, message.trk, 1'b1, 1'b0, '0, ack_delay_max);
+          end else if (message.resp == kls_pkg::DataUnique) begin
             line_t value;
             value = message.data;
             if (chance(50)) begin
@@ -667,7 +675,8 @@ module tb_core;
             end
             send_ack(core, message.trk, 1'b1, 1'b1, value, hold_compack[core] ? 0 : ack_delay_max);
           end else begin
-            send_ack(core, message.trk, 1'b1, 1'b0, '0, ack_delay_max);
+            send_ack(core, message.trk, 1'b1, wrong_compack[core], random_line(), ack_delay_max);
+            wrong_compack[core] = 1'b0;
           end
           cache_state.delete(line_key);
         end else begin
@@ -676,7 +685,11 @@ module tb_core;
             kls_pkg::DataShared: cache_state[line_key] = StShared;
             default: cache_state[line_key] = StExclusive;
           endcase
-          if (!hold_compack[core]) begin
+          if (wrong_compack[core]) begin
+            // Answer with CompAckData whose data the slice must drop
+            wrong_compack[core] = 1'b0;
+            send_ack(core, message.trk, 1'b1, 1'b1, random_line(), ack_delay_max);
+          end else if (!hold_compack[core]) begin
             send_ack(core, message.trk, 1'b1, 1'b0, '0, ack_delay_max);
           end else begin
             held_acks.push_back(message.trk);
@@ -690,7 +703,10 @@ module tb_core;
               "core %0d upgrade completes on line %h it does not hold", core, addr));
         pending.delete(line_key);
         comp_seen++;
-        if (!hold_compack[core]) begin
+        if (wrong_compack[core]) begin
+          wrong_compack[core] = 1'b0;
+          send_ack(core, message.trk, 1'b1, 1'b1, random_line(), ack_delay_max);
+        end else if (!hold_compack[core]) begin
           send_ack(core, message.trk, 1'b1, 1'b0, '0, ack_delay_max);
         end else begin
           held_acks.push_back(message.trk);
@@ -709,7 +725,7 @@ module tb_core;
       end
       MsgPull: begin
         wdata_msg_t wdata;
-        // Keep the data until RspWbComp, because a snoop may still need it.
+        // Answer with the WriteBack data, even if a snoop took it, and drop the line
         check(wb_buffer.exists(line_key) && !wb_pulled.exists(line_key), $sformatf(
               "core %0d pull for line %h without WriteBack data", core, addr));
         wdata.trk  = message.trk;
@@ -722,10 +738,12 @@ module tb_core;
         bit dirty;
         line_t value;
         state = state_of(core, addr);
-        dirty = state == StModified || (wb_buffer.exists(line_key) && !wb_given.exists(line_key));
+        // A WriteBack waiting for its pull gives its data to the first snoop only. Once the pull
+        // is answered the core holds nothing, so a snoop that comes later finds no data.
+        dirty = state == StModified || (wb_buffer.exists(line_key) && !wb_given.exists(line_key) &&
+                                        !wb_pulled.exists(line_key));
         value = wb_buffer.exists(line_key) ?
             wb_buffer[line_key] : (cache_data.exists(line_key) ? cache_data[line_key] : '0);
-        // Dirty WriteBack data goes out once; the pulled copy is then stale.
         if (wb_buffer.exists(line_key)) begin
           wb_given[line_key] = 1'b1;
         end
@@ -790,7 +808,11 @@ module tb_core;
   function automatic void take_event(event_t record);
     int unsigned row;
     tag_entry_t  entry;
+    tag_entry_t  old;
+    line_addr_t  old_line;
+    bit          found;
     row = record.set * Ways + record.way;
+    events_seen++;
     check(record.kind == kls_pkg::EvCommit, "event of unexpected kind");
     if (record.hit) begin
       hits_seen++;
@@ -799,8 +821,29 @@ module tb_core;
       allocs_seen++;
       check(!deleted_ways[record.way], $sformatf("deleted way %0d allocated", record.way));
     end
+    // Check the flags, because only a fill puts a new line in a way
+    check(record.line_valid, $sformatf(
+          "commit record leaves set %0d way %0d invalid", record.set, record.way));
     if (!record.line_valid) begin
       return;
+    end
+    old = event_tags.exists(row) ? event_tags[row] : '0;
+    old_line = {old.tag, set_t'(record.set)};
+    found = old.valid && old_line == record.line_addr;
+    check(found ? (record.hit && !record.alloc) : (record.alloc && !record.hit), $sformatf(
+          "line %h commit with hit %0d alloc %0d, line %s in the way",
+          record.line_addr,
+          record.hit,
+          record.alloc,
+          found ? "found" : "new"
+          ));
+    if (old.valid && !found) begin
+      foreach (trackers[index]) begin
+        check(
+            !(trackers[index].busy && looked_up[index] && trackers[index].addr == old_line &&
+                trk_t'(index) != record.tracker),
+            $sformatf("line %h replaced while tracker %0d uses it", old_line, index));
+      end
     end
     entry = '0;
     entry.valid = 1'b1;
@@ -821,6 +864,17 @@ module tb_core;
       end
     end
     event_tags[row] = entry;
+  endfunction
+
+  // Is an earlier request to the same line still open
+  function automatic bit earlier_open(trk_t trk);
+    foreach (trackers[index]) begin
+      if (trk_t'(index) != trk && trackers[index].busy && trackers[index].addr == trackers[trk].addr &&
+          trackers[index].admitted < trackers[trk].admitted) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Find a line in the event tag state
@@ -957,6 +1011,13 @@ module tb_core;
       };
       check(miss_core == trackers[miss_trk].core && miss_txn == trackers[miss_trk].txn,
             "miss line carries the wrong requester");
+      check(!earlier_open(miss_trk), $sformatf(
+            "tracker %0d answered before an earlier request to line %h retired",
+            miss_trk,
+            trackers[miss_trk].addr
+            ));
+      check(miss_no_alloc || find_line(trackers[miss_trk].addr) >= 0, $sformatf(
+            "line %h sent to core %0d before its fill commit", trackers[miss_trk].addr, miss_core));
       deliver(miss_core, message, 6);
       miss_turn = 1'b0;
     end
@@ -975,6 +1036,10 @@ module tb_core;
     lb_now   = {};
 
     // Ingress and retirement
+    if (u_dut.report_valid && u_dut.report.pass == kls_pkg::PassLookup &&
+        u_dut.report.outcome == kls_core_pkg::OutCommit) begin
+      looked_up[u_dut.report.tracker] = 1'b1;
+    end
     if (admit_valid) begin
       request_t request;
       request = requests.pop_front();
@@ -987,6 +1052,7 @@ module tb_core;
           txn: request.txn,
           admitted: cycle
       };
+      looked_up[free_tracker] = 1'b0;
       admitted_count++;
       last_progress = cycle;
     end
@@ -1238,6 +1304,11 @@ module tb_core;
       check(!hit_no_alloc, "hit data marked no-allocate");
       check(hit_core == trackers[hit_trk].core && hit_txn == trackers[hit_trk].txn,
             "hit data carries the wrong requester");
+      check(!earlier_open(hit_trk), $sformatf(
+            "tracker %0d answered before an earlier request to line %h retired",
+            hit_trk,
+            trackers[hit_trk].addr
+            ));
       hit = '{
           trk: hit_trk,
           core: hit_core,
@@ -1285,6 +1356,11 @@ module tb_core;
       rsp_t rsp;
       check(rsp_core == trackers[rsp_trk].core && rsp_txn == trackers[rsp_trk].txn,
             "response carries the wrong requester");
+      check(!earlier_open(rsp_trk), $sformatf(
+            "tracker %0d answered before an earlier request to line %h retired",
+            rsp_trk,
+            trackers[rsp_trk].addr
+            ));
       rsp = '{
           trk: rsp_trk,
           core: rsp_core,
@@ -1318,6 +1394,18 @@ module tb_core;
       message_t message;
       check(pull_core == trackers[pull_trk].core && trackers[pull_trk].op == kls_pkg::ReqWriteBack,
             "pull for a tracker without a WriteBack");
+      check(!earlier_open(pull_trk), $sformatf(
+            "pull of tracker %0d before an earlier request to line %h retired",
+            pull_trk,
+            trackers[pull_trk].addr
+            ));
+      foreach (snoops[index]) begin
+        check(!(snoops[index].busy && snoops[index].addr == trackers[pull_trk].addr), $sformatf(
+              "pull of line %h while snoop of tracker %0d waits for its acks",
+              snoops[index].addr,
+              index
+              ));
+      end
       message = '{
           due: 0,
           kind: MsgPull,
@@ -1467,7 +1555,7 @@ module tb_core;
     pull_ready = chance(rsp_ready_percent);
 
     // Pulled write data
-    core_wdata_valid = wdata_queue.size() > 0;
+    core_wdata_valid = !hold_wdata && wdata_queue.size() > 0;
     core_wdata = '0;
     if (wdata_queue.size() > 0) begin
       core_wdata.tracker = wdata_queue[0].trk;
@@ -1500,6 +1588,7 @@ module tb_core;
       inbox[core] = {};
       next_txn[core] = '0;
       hold_compack[core] = 1'b0;
+      wrong_compack[core] = 1'b0;
     end
     acks = {};
     wdata_queue = {};
@@ -1508,6 +1597,7 @@ module tb_core;
     lb_now = {};
     for (int unsigned index = 0; index < Trackers; index++) begin
       trackers[index] = '0;
+      looked_up[index] = 1'b0;
       snoops[index] = '0;
       lb_data[index] = '0;
       lb_poison[index] = '0;
@@ -1544,6 +1634,7 @@ module tb_core;
     pool = {};
     admitted_count = 0;
     retired_count = 0;
+    events_seen = 0;
     hits_seen = 0;
     allocs_seen = 0;
     no_allocs_seen = 0;
@@ -1575,6 +1666,7 @@ module tb_core;
     block_rsp = 1'b0;
     block_snoop = 1'b0;
     block_wb = 1'b0;
+    hold_wdata = 1'b0;
   endtask
 
   // Reset the device and run the initialization sweep
@@ -2340,27 +2432,239 @@ module tb_core;
     final_checks();
   endtask
 
-  // Run every test
+  // WriteBacks pulled only after earlier requests and evictions of their line
+  task automatic test_writeback_order();
+    line_addr_t line;
+    line_addr_t victim;
+    line_addr_t lines[Ways];
+    int unsigned events_before;
+    int unsigned no_alloc_before;
+    start_test("writeback_order");
+
+    // Send a WriteBack behind the same core's ReadUnique that waits for its CompAck
+    line = line_in_set(900, 1);
+    hold_compack[0] = 1'b1;
+    send_request(0, kls_pkg::ReqReadUnique, line, 0);
+    wait_answer(0, line, 5_000);
+    core_write(0, line);
+    send_request(0, kls_pkg::ReqWriteBack, line, 0);
+    repeat (200) @(posedge clk);
+    check(!wb_pulled.exists(key(0, line)),
+          "WriteBack pulled while the ReadUnique of its line waits for its CompAck");
+    release_compacks();
+    wait_idle(20_000);
+    check(find_line(line) >= 0 && event_tags[find_line(line)].dirty, "WriteBack data not written");
+
+    // Send a WriteBack of a line another miss evicts, with the eviction snoop held back
+    victim = line_in_set(901, 1);
+    request_and_wait(1, kls_pkg::ReqReadUnique, victim);
+    core_write(1, victim);
+    hold_compack[2] = 1'b1;
+    for (int unsigned way = 1; way < Ways; way++) begin
+      send_request(2, kls_pkg::ReqReadShared, line_in_set(901, 1 + way), 0);
+    end
+    while (held_acks.size() < Ways - 1) begin
+      @(posedge clk);
+    end
+    snoop_ready_percent = 0;
+    send_request(3, kls_pkg::ReqReadShared, line_in_set(901, 20), 0);
+    while (snoop_fifo.size() == 0) begin
+      @(posedge clk);
+    end
+    send_request(1, kls_pkg::ReqWriteBack, victim, 0);
+    repeat (200) @(posedge clk);
+    check(!wb_pulled.exists(key(1, victim)),
+          "WriteBack pulled while its line waits for an eviction snoop");
+    snoop_ready_percent = 100;
+    release_compacks();
+    wait_idle(20_000);
+    check(find_line(victim) < 0 && memory_line(victim) == reference_line(victim),
+          "evicted line lost the data of its WriteBack");
+
+    // Hold the pulled data of every way of a set, so a miss there allocates nothing
+    for (int unsigned way = 0; way < Ways; way++) begin
+      lines[way] = line_in_set(902, 1 + way);
+      request_and_wait(4, kls_pkg::ReqReadUnique, lines[way]);
+      core_write(4, lines[way]);
+    end
+    hold_wdata = 1'b1;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      send_request(4, kls_pkg::ReqWriteBack, lines[way], 0);
+    end
+    while (wb_pulled.size() < Ways) begin
+      @(posedge clk);
+    end
+    events_before   = events_seen;
+    no_alloc_before = no_allocs_seen;
+    send_request(5, kls_pkg::ReqReadShared, line_in_set(902, 20), 0);
+    wait_answer(5, line_in_set(902, 20), 5_000);
+    check(no_allocs_seen == no_alloc_before + 1,
+          "miss in a set of WriteBacks waiting for their data was allocated");
+    check(events_seen == events_before, "no-allocate read reported a tag commit");
+    hold_wdata = 1'b0;
+    wait_idle(20_000);
+    foreach (lines[way]) begin
+      check(find_line(lines[way]) >= 0 && event_tags[find_line(lines[way])].dirty, $sformatf(
+            "WriteBack of line %h not written", lines[way]));
+    end
+    final_checks();
+  endtask
+
+  // Hit flags of commits after snoops
+  task automatic test_commit_flags();
+    line_addr_t  line;
+    int unsigned hits_before;
+    int unsigned events_before;
+    start_test("commit_flags");
+    line = line_in_set(903, 1);
+    request_and_wait(0, kls_pkg::ReqReadShared, line);
+    for (int unsigned core = 1; core < 4; core++) begin
+      hits_before   = hits_seen;
+      events_before = events_seen;
+      request_and_wait(core_t'(core), core == 2 ? kls_pkg::ReqReadUnique : kls_pkg::ReqReadShared,
+                       line);
+      check(hits_seen == hits_before + 1 && events_seen == events_before + 1, $sformatf(
+            "read of core %0d after a snoop: %0d commits, %0d with hit",
+            core,
+            events_seen - events_before,
+            hits_seen - hits_before
+            ));
+    end
+    final_checks();
+  endtask
+
+  // CompAcks of the wrong kind end the wait and are reported
+  task automatic test_bad_compack();
+    part_cfg_t   config_value;
+    int unsigned writes_before;
+    int unsigned bad_acks;
+    line_addr_t  line;
+    start_test("bad_compack");
+    config_value = part_cfg_t'(part_cfg[3]);
+    config_value.way_mask = '0;
+    part_cfg[3] = config_value;
+    errors_expected = 4;
+    repeat (4) @(posedge clk);
+
+    // Answer a no-allocate DataUnique with a plain CompAck
+    writes_before = memory_writes;
+    wrong_compack[3] = 1'b1;
+    request_and_wait(3, kls_pkg::ReqReadUnique, line_in_set(904, 1));
+    check(memory_writes == writes_before, "plain CompAck of a no-allocate line wrote memory");
+
+    // Answer a no-allocate DataShared, an allocating response and RspComp with CompAckData
+    wrong_compack[7] = 1'b1;
+    request_and_wait(7, kls_pkg::ReqReadShared, line_in_set(904, 2));
+    line = line_in_set(904, 3);
+    wrong_compack[0] = 1'b1;
+    request_and_wait(0, kls_pkg::ReqReadShared, line);
+    wrong_compack[0] = 1'b1;
+    request_and_wait(0, kls_pkg::ReqCleanUnique, line);
+    check(comp_seen == 1, "CleanUnique of the owner not answered RspComp");
+    bad_acks = 0;
+    foreach (error_log[index]) begin
+      bad_acks += (error_log[index].code == kls_pkg::ErrBadAck) ? 1 : 0;
+    end
+    check(bad_acks == 4, $sformatf("%0d of 4 wrong CompAcks reported", bad_acks));
+
+    // Serve the lines again
+    core_write(0, line);
+    request_and_wait(1, kls_pkg::ReqReadUnique, line);
+    request_and_wait(3, kls_pkg::ReqReadUnique, line_in_set(904, 1));
+    final_checks();
+  endtask
+
+  // Same-line link in the cycles around its predecessor's retirement, with every tracker busy
+  task automatic test_link_race();
+    int unsigned fillers;
+    start_test("link_race");
+    trace = $test$plusargs("trace_link");
+    for (int unsigned core = 4; core < Cores; core++) begin
+      hold_compack[core] = 1'b1;
+    end
+    fillers = Trackers - 3;
+    for (int unsigned index = 0; index < fillers; index++) begin
+      send_request(core_t'(4 + index % 4), kls_pkg::ReqReadShared, line_in_set(
+                   950 + index % 32, 1 + index / 32), 0);
+    end
+    while (held_acks.size() < fillers) begin
+      @(posedge clk);
+    end
+
+    // Land the first reader's CompAck -6 to 6 cycles from the second reader's admission
+    for (int offset = -6; offset <= 6; offset++) begin
+      line_addr_t hot;
+      trk_t first;
+      ack_t ack;
+      longint unsigned start;
+      hot = line_in_set(990, 20 + offset);
+      hold_compack[0] = 1'b1;
+      send_request(0, kls_pkg::ReqReadShared, hot, 0);
+      while (held_acks.size() < fillers + 1) begin
+        @(posedge clk);
+      end
+      first = held_acks.pop_back();
+      hold_compack[0] = 1'b0;
+      start = cycle + 10;
+      send_request(1, kls_pkg::ReqReadShared, hot, start);
+      send_request(2, kls_pkg::ReqReadUnique, hot, start);
+      ack = '{
+          due: start + longint'(offset),
+          core: 0,
+          trk: first,
+          compack: 1'b1,
+          data: 1'b0,
+          line: '0
+      };
+      acks.push_back(ack);
+      wait_answer(1, hot, 3_000);
+      wait_answer(2, hot, 3_000);
+    end
+    release_compacks();
+    wait_idle(20_000);
+    final_checks();
+  endtask
+
+  // Run every test, or the one named by +test=NAME
+  string only_test;
+  int unsigned tests_run;
+
+  function automatic bit selected(string name);
+    if (only_test != "" && only_test != name) begin
+      return 1'b0;
+    end
+    tests_run++;
+    return 1'b1;
+  endfunction
+
   initial begin
+    if (!$value$plusargs("test=%s", only_test)) begin
+      only_test = "";
+    end
     rng_state = $urandom();
     if (rng_state == 0) begin
       rng_state = 32'h2545_f491;
     end
-    test_hit_stream();
-    test_miss_fill();
-    test_streaming();
-    test_owned_read();
-    test_upgrade();
-    test_stale_writeback();
-    test_same_set();
-    test_all_held();
-    test_resource_sleeps();
-    test_errors();
-    test_replacement();
-    test_partition_limits();
-    test_reset_in_traffic();
-    test_random("random_conflict", 96, 4, 20_000, 10);
-    test_random("random_wide", 3072, 256, 20_000, 20);
+    if (selected("hit_stream")) test_hit_stream();
+    if (selected("miss_fill")) test_miss_fill();
+    if (selected("streaming")) test_streaming();
+    if (selected("owned_read")) test_owned_read();
+    if (selected("upgrade")) test_upgrade();
+    if (selected("stale_writeback")) test_stale_writeback();
+    if (selected("writeback_order")) test_writeback_order();
+    if (selected("commit_flags")) test_commit_flags();
+    if (selected("bad_compack")) test_bad_compack();
+    if (selected("link_race")) test_link_race();
+    if (selected("same_set")) test_same_set();
+    if (selected("all_held")) test_all_held();
+    if (selected("resource_sleeps")) test_resource_sleeps();
+    if (selected("errors")) test_errors();
+    if (selected("replacement")) test_replacement();
+    if (selected("partition_limits")) test_partition_limits();
+    if (selected("reset_in_traffic")) test_reset_in_traffic();
+    if (selected("random_conflict")) test_random("random_conflict", 96, 4, 20_000, 10);
+    if (selected("random_wide")) test_random("random_wide", 3072, 256, 20_000, 20);
+    check(tests_run != 0, $sformatf("no test is named %s", only_test));
     if (errors == 0) begin
       $display("tb_core: PASS");
     end else begin
