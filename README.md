@@ -42,6 +42,8 @@ Working now:
 
 Not yet built: I/O requests and stashing, the shared sharer pool, line deletion and the suspect table (see Known issues).
 
+The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models (`dv/env`, `dv/tests`), unit testbenches of every unit (`dv/unit`) run by `make test`, and a table of 30 deliberate test bugs (`dv/mutants`) run by `make mutants` in CI, of which 29 are caught and one is waived as equivalent.
+
 ## Documents
 
 - `doc/interface.rst`: ports, channels, transactions and ordering, reset and errors. This is the specification.
@@ -58,6 +60,7 @@ Not yet built: I/O requests and stashing, the shared sharer pool, line deletion 
 make lint     # Verilator -Wall and slang on both builds
 make elab     # synthesis front end: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests; ends with "N passed, N failed"
+make mutants  # deliberate test bugs on copies of the tree (CI)
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 ```
@@ -66,14 +69,38 @@ The test command is `make test`. `.ci/run` installs what the checks need and run
 
 ## Measured results
 
+The top-level figures come from `test_targets.py` in `make test` (small build, one slice loaded, memory with 150 cycles of read latency and one line per four cycles).
+
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Read hits accepted per cycle, one slice | 1 | not yet measured | `make test` |
-| Acceptance to first data beat, read hit | at most 14 cycles | not yet measured | `make test` |
-| AXI read bandwidth on streaming misses | at least 90% | not yet measured | `make test` |
-| Fairness, weights 4:2:1:1, 20,000 cycles | within 3% | not yet measured | `make test` |
-| Idle partition's first grant | within 16 cycles | not yet measured | `make test` |
+| Read hits accepted per cycle, one slice | 1 | 1.000 (2000 in 2000 cycles) | `make test` |
+| Acceptance to first data beat, read hit | at most 14 cycles | 11 cycles, worst and mean | `make test` |
+| AXI read bandwidth on streaming misses | at least 90% | 100% | `make test` |
+| Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
+| Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
+| Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
+| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | not measured (needs stashing) | |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −280 ps (4.52 M cells, two attempts, see Known issues) | `make synth` |
 
 ## Known issues
 
-None recorded yet.
+Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
+
+- I/O requests, stashing and the permission matrix are not built, so `io_req_ready_o` stays low. The isolation target needs stashing and is not measured.
+- The shared sharer pool and the pool quotas are not built. Every shared line uses the cluster vector, and the pool-use counters read zero.
+- Line deletion, the suspect table and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails.
+- The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
+- `top_reset_mid_traffic` fails: the reference model flags a no_alloc answer while another miss in flight had taken the last invalid way, which the specification allows. The model must learn that rule.
+- `top_random_backpressure` fails: the reference model expects a WriteBack to retire when its RspWbComp reaches the port, while the specification lets it retire when the response is queued. The model must follow the specification.
+- The full build misses 320 MHz before placement by 280 ps at the slow corner (`make synth`, second attempt; the first missed by 358 ps). The failing paths run from the partition occupancy through the S3 decision into the writeback buffer's availability flags, and need the reservation registered into S4.
+- Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
+- No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
+- A read that finds its line in a writeback entry waits for the memory write and its B response instead of taking the data from the entry. This is correct but slower.
+- A correctable data error is corrected on every read, but the corrected data is not written back, and an uncorrectable data read does not set the tag's poison bits. The data array's check bits keep such a line poisoned.
+- An uncorrectable tag entry stays in the array, is reported on every pass over its set and still counts in its partition's occupancy.
+- Error reports beyond the core's four-entry error queue are dropped without a count.
+- The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
+- The ports of `kls_ingress` and `kls_regs` are declared in the module body, and the core takes the partition configuration and the admission record as plain vectors, because the slice types come from a macro that cannot be used in an ANSI port list.
+- `kls_ingress`, `kls_regs`, `kls_tag_pipe` and `kls_tracker` are at or past the guideline of about 600 lines of logic per file.
+- The `coverage`, `formal` and `pnr` targets are not written yet.
+- `make test` takes about 10 minutes on 8 cores, mostly Verilator builds and the random top-level tests, so on a 2-core machine it will take well over the 10-minute aim.
