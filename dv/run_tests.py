@@ -200,9 +200,10 @@ def main():
     for result in fixed:
         print(f"known issue now passes, unlist it: {result.test.name}")
     if known:
-        print("known issues: " + ", ".join(
+        # Listed known issues fail without failing the run, so they are counted on their own line
+        print(f"{len(known)} known issues failed, not counted below: " + ", ".join(
             f"{result.test.name} ({result.test.known_issue})" for result in known))
-    print(f"{len(passed)} passed, {len(failed)} failed")
+    print(f"{len(passed)} passed, {len(unexpected)} failed")
     return 1 if unexpected else 0
 
 
