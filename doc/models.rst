@@ -202,7 +202,7 @@ Writing the models required the following rules, which the plan does not state o
 Planted faults
 --------------
 
-``make model-mutants`` applies each fault below to a copy of a model in ``build/model/`` and requires the run to fail with the message given. These are deliberate test bugs that show that the properties can fail. They are never applied to the model files.
+``make model-mutants`` applies each fault below to a copy of a model in ``build/model/`` and requires the run to fail with the message given. These are deliberate test bugs that show that the properties can fail. They are never applied to the model files. The search runs on several threads, so when a fault breaks more than one property, the one reported first can change from run to run.
 
 .. list-table::
    :header-rows: 1
@@ -215,7 +215,7 @@ Planted faults
    * - ``ack_from_any_core``
      - ``msg_cluster``
      - AckData taken from any snooped core, and cores keep their line after the pull
-     - DataUnique carried stale data
+     - DataUnique carried stale data, or memory without the latest data of an absent line
    * - ``upgrade_on_cluster_bit``
      - ``msg_cluster``
      - CleanUnique answered with a completion when the cluster bit covers the requester
@@ -242,4 +242,4 @@ Three further faults were tried and are not detected at these sizes. AckData fro
 Known limits
 ------------
 
-The runs are bounded by the request budget, by the number of requests in flight and by one outstanding request per core, so a fault that needs more concurrent or longer traffic is not found. Deadlock is checked, but starvation is not: a request that could be overtaken forever by others is only bounded by the budget. Rumur's liveness check was tried and takes hours at these sizes. The pool and the deletion are combined only in ``msg_delete``, and pool errors only meet evictions in ``msg_evict``.
+The runs are bounded by the request budget, by the number of requests in flight and by one outstanding request per core, so a fault that needs more concurrent or longer traffic is not found. Deadlock is checked, but starvation is not: a request that could be overtaken forever by others is only bounded by the budget. Rumur's liveness check (every state can reach a drained slice) was tried on ``msg_delete`` and proved a few hundred states per second, which would take many hours. The pool and the deletion are combined only in ``msg_delete``, and pool errors only meet evictions in ``msg_evict``.
