@@ -139,26 +139,26 @@ The figures below were measured by ``make model`` on the eight-core development 
    * - ``msg_delete``
      - 8,756,270
      - 34,391,530
-     - 140
+     - 120
    * - ``msg_evict``
      - 4,548,030
      - 16,316,530
-     - 57
+     - 48
    * - ``msg_cluster``
      - 2,508,519
      - 8,846,589
-     - 24
+     - 27
    * - ``pipe``
      - 4,895,162
      - 15,629,421
-     - 41
+     - 45
 
-Compiling each verifier takes about half a minute more.
+Generating and compiling each verifier takes about half a minute more, and the whole target took seven minutes. ``make model-mutants`` (below) takes about as long.
 
 What the models found
 ---------------------
 
-Each case below is a failure of the plan as it stood when the models were written. The model carries the fix, and a plain-text stimulus for a directed top-level test is in ``dv/tests/cases/``.
+Each case below is a failure that a model found in the plan as it stood when the models were written. The model carries the fix, and a plain-text stimulus for a directed top-level test is in ``dv/tests/cases/``.
 
 .. list-table::
    :header-rows: 1
@@ -190,7 +190,7 @@ Writing the models required the following rules, which the plan does not state o
 #. A WriteBack makes a lookup pass that holds its way, after every earlier request to its line has retired and after any tracker that evicts the line has retired, and only then sends its pull. A core that answers a pull no longer holds the line.
 #. A way is in use from the admission of any request to its line until that request retires. A way in use is never a victim, and the deletion waits for it.
 #. The same-line compare at S1 ignores the operation's own tracker and the trackers linked behind it. An older tracker on the same line can never be active there, and the models check this.
-#. Tracker records (line, way, victim) are written at the S3 commit and are seen by S1 compares from the next cycle. The S3 checks against S4 and S5 cover the operations that committed after the S1 compare.
+#. Tracker records (line, way, victim) are written at the S3 commit and are seen by S1 compares from the next cycle. The S3 checks against S4 and S5 cover the operations that committed after the S1 compare. In the model the held-way check already catches those operations (see Planted faults).
 #. The bypass covers the write of the cycle in which an operation drove its read and of the three cycles after. A bypass of three cycles lets a miss allocate a way whose deletion bit was just set.
 #. A retirement at S5 counts for the S3 decision of the same cycle, and it clears the matches of the operations in S1 to S3. A writeback entry that frees without a memory write (an owned victim whose acks bring no dirty data) ends the write hazard of its line as a B response does.
 #. A victim keeps its tag entry until the fill. A request for the victim line sleeps behind the evicting tracker until that tracker retires.
@@ -231,7 +231,7 @@ Planted faults
    * - ``bypass_three_cycles``
      - ``pipe``
      - bypass of three cycles
-     - allocation picked a deleted way
+     - allocation picked a deleted way, or a directory that misses a holder
    * - ``match_kept_after_retire``
      - ``pipe``
      - a retirement between S1 and S3 leaves the match in place

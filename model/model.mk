@@ -41,15 +41,15 @@ $(MODEL_RUNS:%=model-%): model-%:
 	@$(MODEL_CC) -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread
 	@echo "model $*: checking (log in $(MODEL_DIR)/$*.log)"
 	@start=$$(date +%s); \
-	timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1; \
-	status=$$?; \
+	status=0; \
+	timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$* > $(MODEL_DIR)/$*.log 2>&1 || status=$$?; \
 	end=$$(date +%s); \
-	summary=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $(MODEL_DIR)/$*.log | tail -n 1 | sed 's/^[[:space:]]*//'); \
+	summary=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $(MODEL_DIR)/$*.log | tail -n 1 | sed 's/^[[:space:]]*//' || true); \
 	echo "model $*: exit $$status after $$((end - start)) s, $$summary"; \
 	if [ $$status -eq 124 ]; then echo "model $*: FAIL, no result within $(MODEL_TIMEOUT) s"; exit 1; fi; \
 	if [ $$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_DIR)/$*.log; then \
-	  grep -A 2 'error trace for the error' $(MODEL_DIR)/$*.log | grep -v 'error trace' | grep . | head -n 5; \
-	  grep -E 'not hit' $(MODEL_DIR)/$*.log | head -n 20; \
+	  grep -A 2 'error trace for the error' $(MODEL_DIR)/$*.log | grep -v 'error trace' | grep . | head -n 5 || true; \
+	  grep -E 'not hit' $(MODEL_DIR)/$*.log | head -n 20 || true; \
 	  echo "model $*: FAIL"; exit 1; \
 	fi; \
 	echo "model $*: PASS"
@@ -80,7 +80,7 @@ MODEL_MUTANT_no_same_line_link_EXPECT := took effect ahead of an older one
 
 MODEL_MUTANT_bypass_three_cycles_BASE := pipe
 MODEL_MUTANT_bypass_three_cycles_EDIT := -e 's/^  BypassDepth: 4;/  BypassDepth: 3;/'
-MODEL_MUTANT_bypass_three_cycles_EXPECT := allocation picked a deleted way
+MODEL_MUTANT_bypass_three_cycles_EXPECT := allocation picked a deleted way|the directory covers every holder
 
 MODEL_MUTANT_match_kept_after_retire_BASE := pipe
 MODEL_MUTANT_match_kept_after_retire_EDIT := -e 's/^      pipe\[s\]\.victimMatch\[r\] := false;/      pipe[s].victimMatch[r] := pipe[s].victimMatch[r];/'
@@ -98,8 +98,8 @@ $(MODEL_MUTANTS:%=model-mutant-%): model-mutant-%:
 	@if cmp -s $(MODEL_DIR)/mutant_$*.base.m $(MODEL_DIR)/mutant_$*.m; then echo "mutant $*: FAIL, edit did not apply"; exit 1; fi
 	@$(RUMUR) --pack-state off --output $(MODEL_DIR)/mutant_$*.c $(MODEL_DIR)/mutant_$*.m
 	@$(MODEL_CC) -O2 -mcx16 -o $(MODEL_DIR)/mutant_$* $(MODEL_DIR)/mutant_$*.c -lpthread
-	@timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/mutant_$* > $(MODEL_DIR)/mutant_$*.log 2>&1; \
-	status=$$?; \
+	@status=0; \
+	timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/mutant_$* > $(MODEL_DIR)/mutant_$*.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] && [ $$status -ne 124 ] && grep -qE '$(MODEL_MUTANT_$*_EXPECT)' $(MODEL_DIR)/mutant_$*.log; then \
 	  echo "mutant $*: killed ($(MODEL_MUTANT_$*_EXPECT))"; \
 	else \
