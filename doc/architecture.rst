@@ -102,6 +102,15 @@ A writeback entry frees after its last W beat. The line address stays in a 48-en
 
 A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory.
 
+Hazards
+-------
+
+A tracker records its line, its way and its victim when its pass commits at S3, and the S1 compares of later operations see the record from the next cycle. An operation that read its set before such a commit is covered at S3 by the checks against the operations in S4 and S5, and by the held-way check. The same-line compare at S1 ignores the operation's own tracker and the trackers linked behind it, because an older tracker on the same line has retired by the time a linked tracker makes its first pass.
+
+The bypass covers the writes of the cycle in which an operation drove its read and of the three cycles after. A shorter bypass lets a miss allocate a way whose deletion bit was set in the cycle before its S3.
+
+A retirement at S5 counts for the S3 decision of the same cycle, and it clears the matches of the operations in S1 to S3 against the retired tracker. A writeback entry that frees without a memory write (an owned victim whose acks bring no dirty data) ends the write hazard of its line, as a B response does. A no-allocate response leaves from the line buffer when the memory data has arrived, without another pass.
+
 Partitions and replacement
 --------------------------
 

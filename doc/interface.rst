@@ -167,7 +167,7 @@ SnpShared       keep at most a clean shared copy; ack with data if the copy was 
 StashHint       a prefetch hint for a stash target (not yet sent, see Features not yet served)
 ==============  ================================================================================
 
-A core with a WriteBack of the line outstanding (pull not yet answered) still holds the modified data. It answers the snoop with AckData and drops the line, and later answers the pull with the same data, which the slice then drops. A second snoop of that line before the pull finds the line gone and is answered with AckNoData.
+A core with a WriteBack of the line outstanding (pull not yet answered) still holds the modified data. It answers the snoop with AckData and drops the line, and later answers the pull with the same data, which the slice then drops. A second snoop of that line before the pull finds the line gone and is answered with AckNoData. A core that has answered the pull no longer holds the line, even while its RspWbComp is still on the way.
 
 A slice sends at most one snoop message per tracker at a time, and the next only after every ack of the previous one has arrived.
 
@@ -256,7 +256,15 @@ Each line in a slice has a directory state that is a superset of the private cac
 * none: no core holds the line;
 * owner pointer: exactly one core may hold the line, in any state including modified, and no other core holds it;
 * cluster vector: every holder's cluster bit is set; a core in a set cluster may or may not hold the line;
-* pool pointer: a 32-bit sharer vector in the slice's pool (not yet built; lines use the cluster vector).
+* pool pointer: a sharer vector with one bit per core in the slice's pool (not yet built; lines use the cluster vector).
+
+The sharer pool has its own rules, which hold once it is built:
+
+* A ReadShared holds a pool credit of its partition from admission while the partition holds fewer pool entries and credits together than its pool quota and the pool has a free entry that no other credit claims. A pool entry is taken, and one is freed, when the pass that takes or frees it commits, so a credit always finds an entry.
+* A line that becomes shared takes a pool entry if its request holds a credit, and otherwise takes the cluster vector. A ReadShared returns its unused credit at its lookup pass, unless that pass snoops an owner, in which case its completion pass uses the credit.
+* An upgrade is answered with RspComp when the requester's bit is set in a good pool vector. The entry is freed when the owner pointer is set, after every ack of that transaction has arrived.
+* An Evict clears the core's bit in a good pool vector and frees the entry when the vector empties. A WriteBack that is not accepted does the same, and otherwise leaves the directory as it is.
+* A pool vector with an uncorrectable error is logged as ``ErrPoolFatal`` and counts as every core. A ReadShared adds nothing to it, an Evict clears nothing, and an upgrade is answered with DataUnique.
 
 A snoop for a cluster bit targets all four cores of that cluster, except the requester.
 
@@ -290,6 +298,8 @@ A read whose line is not in the slice fetches it from memory and allocates a way
 
 The slice never sends data of a line whose owner pointer names another core until that owner's ack has arrived, so a core always receives the latest data.
 
+Dirty ack data is taken only from the core that the owner pointer names. An AckData from any other snooped core (one covered by a cluster bit or a pool vector) is accepted as an ack, its data is dropped, and the line keeps the slice's copy. Such a core can only send stale data, for example a copy that it kept after answering the pull of its own WriteBack.
+
 A request that snoops writes the new directory state after all of its acks have arrived, in a completion pass, and the EvCommit of that pass comes before the data response or RspComp. A miss writes the new line, its owner partition and its directory state in a fill pass, after the memory data has arrived and the victim's back-invalidation acks are all in. Until that EvCommit the event port still shows the victim in that way. A request that changes no field of the tag entry (a ReadShared that finds its cluster bit already set, a dropped WriteBack, an Evict from a core that is not the owner) may or may not report an EvCommit. The owner partition of a line never changes while the line stays valid.
 
 A core never requests a line that it holds, except CleanUnique for a shared copy, and never has two requests with the same ``txn_id`` outstanding in one slice. After a data response with ``no_alloc`` it answers with the kind of CompAck that the table above gives. A CompAck of the other kind still ends the transaction and is logged as ``ErrBadAck``: a plain CompAck where CompAckData was due writes nothing to memory, and the data of a CompAckData where a plain CompAck was due is dropped.
@@ -311,7 +321,8 @@ A request takes effect against the line only after every earlier request to that
 The following cases arise where requests meet on one line or resource:
 
 * Two cores request one line: the first admitted is served first. The second snoops the first if needed, after the first's CompAck.
-* A snoop meets a WriteBack or Evict in flight: if the slice admitted the other request first, the core answers its snoop (with AckData for a modified line), and the WriteBack's data is later dropped because the directory no longer names the core as owner. If the WriteBack was admitted first, its data is written before the other request takes effect. The RspPull of a WriteBack is sent only after every earlier request to the line has retired, because a core that answered the pull no longer holds the data and could not give it to an earlier request's snoop.
+* A snoop meets a WriteBack or Evict in flight: if the slice admitted the other request first, the core answers its snoop (with AckData for a modified line), and the WriteBack's data is later dropped because the directory no longer names the core as owner. If the WriteBack was admitted first, its data is written before the other request takes effect. The RspPull of a WriteBack is sent only after every earlier request to the line has retired, and after any miss that chose the line as its victim has retired, because a core that answered the pull no longer holds the data and could not give it to a snoop of that request or of that eviction.
+* A request meets the eviction of its line: the victim keeps its tag entry until the fill of the miss that chose it. A request whose line is being evicted waits until that miss retires, and then misses and reads the line again (from the writeback entry or after the memory write, as below).
 * An upgrade meets an invalidation: two cores share a line and both send CleanUnique. The first admitted invalidates the second. The second is then no longer named by the directory and is answered DataUnique, after the first's line is invalidated in turn.
 * A request that finds its line in a writeback entry or in a memory write that awaits its B response waits for it, or takes the data from the writeback entry. It never reads stale data from memory.
 * A full ingress buffer lowers the ready bits of the partitions at their limit only. Trackers, writeback entries, snoop and response slots that are full delay requests without any message at the ports.
@@ -401,6 +412,16 @@ ErrSuspectFull      14     suspect table full, error dropped
 ==================  =====  ===============================================
 
 Malformed input never hangs the slice: it is dropped and logged.
+
+Line deletion
+~~~~~~~~~~~~~
+
+Line deletion is not yet built. A deletion of a set and way follows these rules, which the protocol models check:
+
+#. The deletion-map bit is set first, so from then on no allocation picks the entry.
+#. The deletion then waits until no request holds the way and no request to the entry's line is active. A request that finds its line in the entry after that waits until the deletion is done, and then misses.
+#. The private holders are invalidated with SnpInvalidate, dirty or owned data is written to memory through the writeback entry kept for deletions, and the tag entry is invalidated. An EvDeleted names the set and way.
+#. A fill that was already under way when the bit was set completes and is then flushed by the deletion.
 
 Registers
 ---------
