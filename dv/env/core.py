@@ -50,6 +50,11 @@ class CoreModel:
     It never requests a line it holds, except CleanUnique from S, and keeps at
     most one request per line. A WriteBack keeps the modified data until its
     pull is answered, so a snoop that overtakes the pull still gets the data.
+
+    With keep_after_pull set, the core breaks the interface as the keeping
+    cores of the protocol models do. It keeps the written-back data after the
+    pull until its RspWbComp arrives, and answers the first snoop of the line
+    meanwhile with AckData of that old copy. The copy is not counted as held.
     """
 
     def __init__(self, env, index):
@@ -60,6 +65,9 @@ class CoreModel:
         self.txns = {}
         self.by_line = {}
         self.writebacks = {}
+        self.kept = {}
+        self.keep_after_pull = False
+        self.stale_acks = []
         self.free_ids = list(range(TXN_IDS))
         self.generation = 0
         self.exclusive_as_shared = 0.0
@@ -79,6 +87,7 @@ class CoreModel:
         self.txns.clear()
         self.by_line.clear()
         self.writebacks.clear()
+        self.kept.clear()
         self.free_ids = list(range(TXN_IDS))
         self.generation += 1
 
@@ -260,6 +269,8 @@ class CoreModel:
             if txn.op == CoreOp.WRITE_BACK and not txn.pulled:
                 txn.pulled = True
                 data, poison, _ = self.writebacks.pop(txn.line)
+                if self.keep_after_pull:
+                    self.kept[txn.line] = (data, poison)
                 env.ports[slice_of(txn.line)].send_write_data(self.index, msg.tracker, data, poison, self._delay())
         elif rsp == Rsp.WB_COMP:
             env.check(
@@ -267,6 +278,7 @@ class CoreModel:
             )
             if txn.op == CoreOp.WRITE_BACK:
                 env.check(txn.pulled, f"core {self.index}: RspWbComp before RspPull ({txn})")
+                self.kept.pop(txn.line, None)
             txn.answered = env.cycle
             self._finish(txn)
         else:
@@ -287,6 +299,13 @@ class CoreModel:
             self._send_ack(line, msg.snoop_id, Ack.DATA, data, poison)
             return
         state = self.state(line)
+        if state is None and line in self.kept:
+            data, poison = self.kept.pop(line)
+            self.stale_acks.append((env.cycle, line, msg.snoop_id, SnpOp(opcode)))
+            env.log.info("core %d answers %s of line %#x with its kept written-back copy", self.index,
+                         SnpOp(opcode).name, line)
+            self._send_ack(line, msg.snoop_id, Ack.DATA, data, poison)
+            return
         if state is None:
             self._send_ack(line, msg.snoop_id, Ack.NO_DATA)
             return

@@ -80,7 +80,7 @@ class DelayedWrite(AxiRamWrite):
 
     async def _release(self):
         while True:
-            if not self.pending or self.pending[0][0] > self.owner.now():
+            if self.owner.held["b"] or not self.pending or self.pending[0][0] > self.owner.now():
                 await RisingEdge(self.clock)
                 continue
             _, awid, line, resp = self.pending.popleft()
@@ -102,6 +102,8 @@ class SliceMemory:
         self.handshakes = collections.deque()
         self.burst = None
         self.b_delay = (4, 40)
+        self.held = {"aw": False, "w": False, "ar": False, "b": False}
+        self.ready_probability = {"aw": 1.0, "w": 1.0, "ar": 1.0}
         self.read_errors = {}
         self.stored_poison = {}
         self.write_errors = set()
@@ -119,17 +121,36 @@ class SliceMemory:
     def now(self):
         return self.env.cycle
 
+    def channels(self):
+        return {"aw": self.write_if.aw_channel, "w": self.write_if.w_channel, "ar": self.read_if.ar_channel}
+
     def set_backpressure(self, ready_probability):
         """Hold AW, W and AR ready low at random, or never when 1.0."""
-        for channel in (self.write_if.aw_channel, self.write_if.w_channel, self.read_if.ar_channel):
+        for name, channel in self.channels().items():
+            self.ready_probability[name] = ready_probability
             if ready_probability >= 1.0:
                 channel.set_pause_generator(None)
+                channel.pause = self.held[name]
             else:
-                channel.set_pause_generator(self._pauses(ready_probability))
+                channel.set_pause_generator(self._pauses(ready_probability, name))
 
-    def _pauses(self, ready_probability):
+    def _pauses(self, ready_probability, name):
         while True:
-            yield self.rng.random() >= ready_probability
+            # Draw in every cycle, held or not, so a hold leaves the random sequence as it was
+            paused = self.rng.random() >= ready_probability
+            yield paused or self.held[name]
+
+    def hold(self, channel, held=True):
+        """Hold AWREADY, WREADY or ARREADY low, or BVALID back, until released.
+
+        A held B channel keeps every B response of the slice in its queue, in
+        order. The hold adds to any random backpressure.
+        """
+        self.held[channel] = held
+        if channel != "b" and self.ready_probability[channel] >= 1.0:
+            self.channels()[channel].pause = held
+        self.env.log.info("slice %d memory: %s %s at cycle %d", self.slice, channel.upper(),
+                          "held" if held else "released", self.now())
 
     def inject_read_error(self, line, beats):
         self.read_errors[line] = set(beats)
