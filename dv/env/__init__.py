@@ -1,6 +1,8 @@
-"""Cocotb environment of the small build"""
+"""Cocotb environment of the build tops"""
 
 from .build import (
+    BUILD,
+    CLUSTERS,
     CORES,
     PARTITIONS,
     SETS,
@@ -21,7 +23,7 @@ from .env import Env, TestFailure, Traffic
 from .slice_hash import line_in, slice_of
 
 __all__ = [
-    "CORES", "PARTITIONS", "SETS", "SLICES", "WAYS", "Ack", "CoreOp", "DataResp", "DirMode", "Err",
-    "EventKind", "Rsp", "SnpOp", "cluster_of", "EXCLUSIVE", "MODIFIED", "SHARED", "Env", "TestFailure",
-    "Traffic", "line_in", "slice_of",
+    "BUILD", "CLUSTERS", "CORES", "PARTITIONS", "SETS", "SLICES", "WAYS", "Ack", "CoreOp", "DataResp",
+    "DirMode", "Err", "EventKind", "Rsp", "SnpOp", "cluster_of", "EXCLUSIVE", "MODIFIED", "SHARED", "Env",
+    "TestFailure", "Traffic", "line_in", "slice_of",
 ]

@@ -1,14 +1,34 @@
-"""Small build geometry and encodings"""
+"""Build geometry and encodings"""
 
 import enum
+import os
 
-SLICES = 2
-WAYS = 8
+# Geometry of each build, as in the configuration constants of kls_pkg
+GEOMETRY = {
+    "small": {"slices": 2, "ways": 8, "cores": 8, "partitions": 4},
+    "full": {"slices": 8, "ways": 16, "cores": 32, "partitions": 16},
+}
+
+
+def selected_build():
+    """Name of the build under test: KLS_TB_BUILD, else the testbench top (kls_tb_<build>)."""
+    name = os.environ.get("KLS_TB_BUILD")
+    if not name:
+        top = os.environ.get("COCOTB_TOPLEVEL", "kls_tb_small")
+        name = top.removeprefix("kls_tb_")
+    if name not in GEOMETRY:
+        raise RuntimeError(f"no geometry for build '{name}'; known builds: {', '.join(GEOMETRY)}")
+    return name
+
+
+BUILD = selected_build()
+SLICES = GEOMETRY[BUILD]["slices"]
+WAYS = GEOMETRY[BUILD]["ways"]
 SETS = 1024
-CORES = 8
+CORES = GEOMETRY[BUILD]["cores"]
 CLUSTER_CORES = 4
 CLUSTERS = CORES // CLUSTER_CORES
-PARTITIONS = 4
+PARTITIONS = GEOMETRY[BUILD]["partitions"]
 TRACKERS = 48
 INGRESS_ENTRIES = 64
 

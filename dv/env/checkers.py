@@ -4,7 +4,7 @@ import collections
 import sys
 from pathlib import Path
 
-from .build import BEATS, beat_of
+from .build import BEATS, BUILD, beat_of
 from .slice_hash import slice_of
 
 MODEL_DIR = Path(__file__).resolve().parents[1] / "model"
@@ -96,7 +96,7 @@ class ModelBridge:
         self.stimulus_error = StimulusError
         self.violation = Violation
         self.model = CacheModel(
-            "small",
+            BUILD,
             initial=env.initial_value,
             slice_of=slice_of,
             raise_on_violation=False,

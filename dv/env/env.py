@@ -1,4 +1,4 @@
-"""Top-level test environment of the small build"""
+"""Top-level test environment"""
 
 import heapq
 import logging
