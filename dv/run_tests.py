@@ -4,7 +4,9 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import hashlib
 import os
+import queue
 import shlex
 import shutil
 import signal
@@ -25,6 +27,13 @@ TARGETS = {
     "pytest": "py-test",
 }
 COCOTB_KINDS = {"cocotb", "cocotb-verilator", "cocotb-random-init"}
+
+# Kinds whose testbench is built once per run and shared by every test of the same top and file
+# list. The simulator keeps no compile of a random-init run, so each of those still compiles alone.
+BUILD_TARGETS = {
+    "cocotb": "sim-cocotb-tb-build",
+    "cocotb-verilator": "sim-cocotb-verilator-build",
+}
 DEFAULT_TIMEOUT = 900
 
 
@@ -46,6 +55,23 @@ class Result:
     reason: str
     seconds: float
     log: Path
+
+
+@dataclass
+class Build:
+    kind: str
+    files: str
+    top: str
+    seed: int
+    folder: Path
+    timeout: int = DEFAULT_TIMEOUT
+    passed: bool = False
+    reason: str = ""
+    seconds: float = 0.0
+
+    @property
+    def log(self):
+        return self.folder / "build.log"
 
 
 def parse_list(path):
@@ -110,12 +136,74 @@ def read_cocotb_results(path):
     return None
 
 
-def run_test(test, make):
+def run_command(command, log, timeout):
+    """Run a make command into a log; return its exit code, or None after a time-out."""
+    with log.open("a") as handle:
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # Stop the simulator too, not only make
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def build_key(test):
+    return (test.kind, test.files, test.top)
+
+
+def plan_builds(tests):
+    """One build for each (kind, file list, top) that a build target serves."""
+    builds = {}
+    for test in tests:
+        key = build_key(test)
+        if test.kind not in BUILD_TARGETS:
+            continue
+        timeout = int(test.options.get("timeout", DEFAULT_TIMEOUT))
+        if key in builds:
+            builds[key].timeout = max(builds[key].timeout, timeout)
+            continue
+        digest = hashlib.sha1("\0".join(key).encode()).hexdigest()[:8]
+        folder = ROOT / "build" / "sim" / f"{test.top}-{test.kind}-{digest}"
+        builds[key] = Build(test.kind, test.files, test.top, test.seed, folder, timeout)
+    return builds
+
+
+def run_build(build, make):
+    """Compile one testbench top into its build folder."""
+    shutil.rmtree(build.folder, ignore_errors=True)
+    build.folder.mkdir(parents=True)
+    command = [
+        make, "-s", BUILD_TARGETS[build.kind],
+        f"FILELIST={build.files}",
+        f"TOP={build.top}",
+        f"SEED={build.seed}",
+        f"SIM_BUILD_DIR={build.folder.relative_to(ROOT)}",
+    ]
+    start = time.monotonic()
+    code = run_command(command, build.log, build.timeout)
+    build.seconds = time.monotonic() - start
+    if code is None:
+        build.reason = f"build timed out after {build.timeout} s"
+    elif code != 0:
+        build.reason = f"build exit code {code}"
+    build.passed = code == 0
+    return build
+
+
+def run_test(test, make, build=None):
     """Run one test through its make target and judge it."""
     outdir = ROOT / "build" / "test" / test.name
     shutil.rmtree(outdir, ignore_errors=True)
     outdir.mkdir(parents=True)
     log = outdir / "run.log"
+    if build is not None and not build.passed:
+        log.write_text(f"no run: {build.reason}, see {build.log.relative_to(ROOT)}\n")
+        return Result(test, False, f"{build.reason}, see {build.log.relative_to(ROOT)}", 0.0, log)
     command = [
         make, "-s", TARGETS[test.kind],
         f"TEST={test.name}",
@@ -124,6 +212,8 @@ def run_test(test, make):
         f"SEED={test.seed}",
         f"OUTDIR={outdir.relative_to(ROOT)}",
     ]
+    if build is not None:
+        command.append(f"SIM_BUILD_DIR={build.folder.relative_to(ROOT)}")
     if test.kind in COCOTB_KINDS:
         module = Path(test.options["module"])
         command += [f"MODULE={module.stem}", f"MODULE_DIR={module.parent}"]
@@ -131,18 +221,7 @@ def run_test(test, make):
             command.append(f"TESTCASE={test.options['testcase']}")
     timeout = int(test.options.get("timeout", DEFAULT_TIMEOUT))
     start = time.monotonic()
-    with log.open("w") as handle:
-        handle.write(" ".join(command) + "\n")
-        handle.flush()
-        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            # Stop the simulator too, not only make
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+    code = run_command(command, log, timeout)
     seconds = time.monotonic() - start
     if code is None:
         return Result(test, False, f"timed out after {timeout} s", seconds, log)
@@ -153,6 +232,15 @@ def run_test(test, make):
         if reason:
             return Result(test, False, reason, seconds, log)
     return Result(test, True, "", seconds, log)
+
+
+def guarded(function, test, *args):
+    """Turn an exception of the runner into a failed result, so the run still ends."""
+    try:
+        return function(test, *args)
+    except Exception as error:  # noqa: BLE001
+        log = ROOT / "build" / "test" / test.name / "run.log"
+        return Result(test, False, f"runner error: {error!r}", 0.0, log)
 
 
 def main():
@@ -175,11 +263,35 @@ def main():
     make = shutil.which("make") or "make"
     total = len(tests)
     results = []
-    print(f"running {total} tests on {args.jobs} jobs", flush=True)
+    builds = plan_builds(tests)
+    print(f"running {total} tests on {args.jobs} jobs, {len(builds)} shared builds", flush=True)
+    finished = queue.Queue()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        futures = [pool.submit(run_test, test, make) for test in tests]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
+
+        def submit(test, build=None):
+            future = pool.submit(guarded, run_test, test, make, build)
+            future.add_done_callback(lambda done: finished.put(done.result()))
+
+        def built(future, build):
+            if future.exception() is not None:
+                build.passed = False
+                build.reason = f"runner error: {future.exception()!r}"
+            verdict = "done" if build.passed else f"FAILED: {build.reason}, see {build.log.relative_to(ROOT)}"
+            print(f"build {build.top} ({build.kind}) ... {verdict} ({build.seconds:.1f} s)", flush=True)
+            for test in tests:
+                if builds.get(build_key(test)) is build:
+                    submit(test, build)
+
+        # Start the shared builds first, each test of a build once it is ready
+        for build in builds.values():
+            pool.submit(run_build, build, make).add_done_callback(
+                lambda future, build=build: built(future, build))
+        for test in tests:
+            if build_key(test) not in builds:
+                submit(test)
+
+        while len(results) < total:
+            result = finished.get()
             results.append(result)
             verdict = "PASS" if result.passed else "FAIL"
             if result.test.known_issue:
