@@ -6,12 +6,12 @@ import concurrent.futures
 import fnmatch
 import hashlib
 import os
-import queue
 import shlex
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from dataclasses import dataclass, field
@@ -68,6 +68,8 @@ class Build:
     passed: bool = False
     reason: str = ""
     seconds: float = 0.0
+    done: bool = False
+    lock: threading.Lock = field(default_factory=threading.Lock)
 
     @property
     def log(self):
@@ -174,25 +176,35 @@ def plan_builds(tests):
 
 
 def run_build(build, make):
-    """Compile one testbench top into its build folder."""
-    shutil.rmtree(build.folder, ignore_errors=True)
-    build.folder.mkdir(parents=True)
-    command = [
-        make, "-s", BUILD_TARGETS[build.kind],
-        f"FILELIST={build.files}",
-        f"TOP={build.top}",
-        f"SEED={build.seed}",
-        f"SIM_BUILD_DIR={build.folder.relative_to(ROOT)}",
-    ]
-    start = time.monotonic()
-    code = run_command(command, build.log, build.timeout)
-    build.seconds = time.monotonic() - start
-    if code is None:
-        build.reason = f"build timed out after {build.timeout} s"
-    elif code != 0:
-        build.reason = f"build exit code {code}"
-    build.passed = code == 0
-    return build
+    """Compile one testbench top into its build folder, once; later callers wait for the first."""
+    with build.lock:
+        if build.done:
+            return build
+        shutil.rmtree(build.folder, ignore_errors=True)
+        build.folder.mkdir(parents=True)
+        command = [
+            make, "-s", BUILD_TARGETS[build.kind],
+            f"FILELIST={build.files}",
+            f"TOP={build.top}",
+            f"SEED={build.seed}",
+            f"SIM_BUILD_DIR={build.folder.relative_to(ROOT)}",
+        ]
+        start = time.monotonic()
+        try:
+            code = run_command(command, build.log, build.timeout)
+        except Exception as error:  # noqa: BLE001
+            code = -1
+            build.reason = f"runner error: {error!r}"
+        build.seconds = time.monotonic() - start
+        if code is None:
+            build.reason = f"build timed out after {build.timeout} s"
+        elif code > 0:
+            build.reason = f"build exit code {code}"
+        build.passed = code == 0
+        build.done = True
+        verdict = "done" if build.passed else f"FAILED: {build.reason}, see {build.log.relative_to(ROOT)}"
+        print(f"build {build.top} ({build.kind}) ... {verdict} ({build.seconds:.1f} s)", flush=True)
+        return build
 
 
 def run_test(test, make, build=None):
@@ -201,6 +213,8 @@ def run_test(test, make, build=None):
     shutil.rmtree(outdir, ignore_errors=True)
     outdir.mkdir(parents=True)
     log = outdir / "run.log"
+    if build is not None:
+        run_build(build, make)
     if build is not None and not build.passed:
         log.write_text(f"no run: {build.reason}, see {build.log.relative_to(ROOT)}\n")
         return Result(test, False, f"{build.reason}, see {build.log.relative_to(ROOT)}", 0.0, log)
@@ -264,34 +278,14 @@ def main():
     total = len(tests)
     results = []
     builds = plan_builds(tests)
+
+    # Start the tests with the longest time-outs first, so that the longest runs overlap the rest
+    order = sorted(tests, key=lambda test: -int(test.options.get("timeout", DEFAULT_TIMEOUT)))
     print(f"running {total} tests on {args.jobs} jobs, {len(builds)} shared builds", flush=True)
-    finished = queue.Queue()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-
-        def submit(test, build=None):
-            future = pool.submit(guarded, run_test, test, make, build)
-            future.add_done_callback(lambda done: finished.put(done.result()))
-
-        def built(future, build):
-            if future.exception() is not None:
-                build.passed = False
-                build.reason = f"runner error: {future.exception()!r}"
-            verdict = "done" if build.passed else f"FAILED: {build.reason}, see {build.log.relative_to(ROOT)}"
-            print(f"build {build.top} ({build.kind}) ... {verdict} ({build.seconds:.1f} s)", flush=True)
-            for test in tests:
-                if builds.get(build_key(test)) is build:
-                    submit(test, build)
-
-        # Start the shared builds first, each test of a build once it is ready
-        for build in builds.values():
-            pool.submit(run_build, build, make).add_done_callback(
-                lambda future, build=build: built(future, build))
-        for test in tests:
-            if build_key(test) not in builds:
-                submit(test)
-
-        while len(results) < total:
-            result = finished.get()
+        futures = [pool.submit(guarded, run_test, test, make, builds.get(build_key(test))) for test in order]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
             results.append(result)
             verdict = "PASS" if result.passed else "FAIL"
             if result.test.known_issue:
