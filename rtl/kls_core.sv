@@ -5,39 +5,25 @@
 module kls_core #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
     parameter type core_wdata_t = logic,
-    parameter type event_t = logic
+    parameter type event_t = logic,
+    parameter type part_cfg_t = logic,
+    parameter type admit_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Configuration
-    input logic enable_i,
-    input logic [kls_core_pkg::part_cfg_width(
-Cfg.ways, Cfg.partitions
-)-1:0] part_cfg_i[Cfg.partitions],
-    output logic [Cfg.partitions-1:0][15:0] occupancy_o,
+    input  logic                                 enable_i,
+    input  part_cfg_t                            part_cfg_i [Cfg.partitions],
+    output logic      [Cfg.partitions-1:0][15:0] occupancy_o,
 
     // Ingress
-    output logic free_valid_o,
-    output logic [kls_pkg::tracker_width(Cfg)-1:0] free_tracker_o,
-    input logic admit_valid_i,
-    input logic [kls_core_pkg::admit_width(
-kls_pkg::tracker_width(
-Cfg
-),
-kls_pkg::line_addr_width(
-Cfg
-),
-kls_pkg::core_width(
-Cfg
-),
-kls_pkg::part_width(
-Cfg
-),
-Cfg.txn_id_width
-)-1:0] admit_i,
-    output logic retire_valid_o,
-    output logic [kls_pkg::part_width(Cfg)-1:0] retire_part_o,
+    output logic                                     free_valid_o,
+    output logic   [kls_pkg::tracker_width(Cfg)-1:0] free_tracker_o,
+    input  logic                                     admit_valid_i,
+    input  admit_t                                   admit_i,
+    output logic                                     retire_valid_o,
+    output logic   [   kls_pkg::part_width(Cfg)-1:0] retire_part_o,
 
     // Initialization sweep
     input  logic                               init_valid_i,
@@ -198,7 +184,7 @@ Cfg.txn_id_width
       .free_valid_o       (free_valid_o),
       .free_tracker_o     (free_tracker_o),
       .admit_valid_i      (admit_valid_i),
-      .admit_i            (admit_t'(admit_i)),
+      .admit_i            (admit_i),
       .retire_valid_o     (retire_valid),
       .retire_part_o      (retire_part_o),
       .retire_trk_o       (retire_trk),
@@ -264,6 +250,7 @@ Cfg.txn_id_width
 
   kls_tag_pipe #(
       .Cfg          (Cfg),
+      .part_cfg_t   (part_cfg_t),
       .issue_port_t (issue_t),
       .report_port_t(report_t),
       .event_t      (event_t)

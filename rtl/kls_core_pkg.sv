@@ -32,16 +32,4 @@ package kls_core_pkg;
     TrkWait    = 3'd6
   } trk_state_e;
 
-  // Bits of one part_cfg_t
-  function automatic int unsigned part_cfg_width(int unsigned ways, int unsigned partitions);
-    return ways + 16 + 16 + 6 + 6 + 7 + 7 + 4 + 11 + 5 + partitions;
-  endfunction
-
-  // Bits of one admit_t
-  function automatic int unsigned admit_width(int unsigned tracker_width,
-                                              int unsigned line_addr_width, int unsigned core_width,
-                                              int unsigned part_width, int unsigned txn_width);
-    return tracker_width + 4 + line_addr_width + 2 * core_width + 2 * part_width + txn_width + 2;
-  endfunction
-
 endpackage

@@ -4,57 +4,44 @@
 module kls_ingress #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
     parameter type core_req_t = logic,
-    parameter type io_req_t = logic
+    parameter type io_req_t = logic,
+    parameter type part_cfg_t = logic,
+    parameter type admit_t = logic
 ) (
-    clk_i,
-    rst_ni,
-    core_req_valid_i,
-    core_req_i,
-    core_req_ready_o,
-    io_req_valid_i,
-    io_req_i,
-    io_req_ready_o,
-    enable_i,
-    init_done_i,
-    part_cfg_i,
-    free_valid_i,
-    free_tracker_i,
-    maint_busy_i,
-    admit_valid_o,
-    admit_o,
-    retire_valid_i,
-    retire_part_i,
-    error_valid_o,
-    error_o
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Requests
+    input  logic                           core_req_valid_i,
+    input  core_req_t                      core_req_i,
+    output logic      [Cfg.partitions-1:0] core_req_ready_o,
+    input  logic                           io_req_valid_i,
+    input  io_req_t                        io_req_i,
+    output logic      [Cfg.partitions-1:0] io_req_ready_o,
+
+    // Configuration
+    input logic      enable_i,
+    input logic      init_done_i,
+    input part_cfg_t part_cfg_i [Cfg.partitions],
+
+    // Admission
+    input  logic                                     free_valid_i,
+    input  logic   [kls_pkg::tracker_width(Cfg)-1:0] free_tracker_i,
+    // The maintenance tracker is kept out of free_valid_i, so nothing here waits on it yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                     maint_busy_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                     admit_valid_o,
+    output admit_t                                   admit_o,
+    input  logic                                     retire_valid_i,
+    input  logic   [   kls_pkg::part_width(Cfg)-1:0] retire_part_i,
+
+    // Errors
+    output logic          error_valid_o,
+    output kls_pkg::err_e error_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
-
-  // Ports
-  // They are declared in the body because their types come from the slice type macro.
-  input logic clk_i;
-  input logic rst_ni;
-  input logic core_req_valid_i;
-  input core_req_t core_req_i;
-  output part_vec_t core_req_ready_o;
-  input logic io_req_valid_i;
-  input io_req_t io_req_i;
-  output part_vec_t io_req_ready_o;
-  input logic enable_i;
-  input logic init_done_i;
-  input part_cfg_t part_cfg_i[Cfg.partitions];
-  input logic free_valid_i;
-  input trk_t free_tracker_i;
-  // The maintenance tracker is kept out of free_valid_i, so nothing here waits on it yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic maint_busy_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic admit_valid_o;
-  output admit_t admit_o;
-  input logic retire_valid_i;
-  input part_t retire_part_i;
-  output logic error_valid_o;
-  output kls_pkg::err_e error_o;
 
   localparam int unsigned Partitions = Cfg.partitions;
   localparam int unsigned Entries = Cfg.ingress_entries;

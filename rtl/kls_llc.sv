@@ -1,6 +1,4 @@
 // Last-level cache top
-`include "kls_types.svh"
-
 module kls_llc #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
     parameter type core_req_t = logic,
@@ -17,7 +15,9 @@ module kls_llc #(
     parameter type axi_b_t = logic,
     parameter type axi_ar_t = logic,
     parameter type axi_r_t = logic,
-    parameter type event_t = logic
+    parameter type event_t = logic,
+    parameter type part_cfg_t = logic,
+    parameter type admit_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -89,8 +89,6 @@ module kls_llc #(
     output logic        irq_o
 );
 
-  `KLS_SLICE_TYPES(Cfg)
-
   localparam int unsigned Slices = Cfg.slices;
 
   logic rst_sync_n;
@@ -114,8 +112,9 @@ module kls_llc #(
 
   // Registers
   kls_regs #(
-      .Cfg    (Cfg),
-      .event_t(event_t)
+      .Cfg       (Cfg),
+      .event_t   (event_t),
+      .part_cfg_t(part_cfg_t)
   ) u_regs (
       .clk_i            (clk_i),
       .rst_ni           (rst_sync_n),
@@ -147,23 +146,24 @@ module kls_llc #(
   // Slices
   for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
     kls_slice #(
-        .Cfg            (Cfg),
-        .core_req_t     (core_req_t),
-        .core_wdata_t   (core_wdata_t),
-        .core_rsp_t     (core_rsp_t),
-        .core_data_t    (core_data_t),
-        .snp_req_t      (snp_req_t),
-        .snp_ack_t      (snp_ack_t),
-        .io_req_t       (io_req_t),
-        .io_wdata_t     (io_wdata_t),
-        .io_rsp_t       (io_rsp_t),
-        .axi_aw_t       (axi_aw_t),
-        .axi_w_t        (axi_w_t),
-        .axi_b_t        (axi_b_t),
-        .axi_ar_t       (axi_ar_t),
-        .axi_r_t        (axi_r_t),
-        .event_t        (event_t),
-        .part_cfg_port_t(part_cfg_t)
+        .Cfg         (Cfg),
+        .core_req_t  (core_req_t),
+        .core_wdata_t(core_wdata_t),
+        .core_rsp_t  (core_rsp_t),
+        .core_data_t (core_data_t),
+        .snp_req_t   (snp_req_t),
+        .snp_ack_t   (snp_ack_t),
+        .io_req_t    (io_req_t),
+        .io_wdata_t  (io_wdata_t),
+        .io_rsp_t    (io_rsp_t),
+        .axi_aw_t    (axi_aw_t),
+        .axi_w_t     (axi_w_t),
+        .axi_b_t     (axi_b_t),
+        .axi_ar_t    (axi_ar_t),
+        .axi_r_t     (axi_r_t),
+        .event_t     (event_t),
+        .part_cfg_t  (part_cfg_t),
+        .admit_t     (admit_t)
     ) u_slice (
         .clk_i             (clk_i),
         .rst_ni            (rst_sync_n),

@@ -3,14 +3,13 @@
 `include "kls_core_types.svh"
 
 module kls_partition #(
-    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type part_cfg_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [kls_core_pkg::part_cfg_width(
-Cfg.ways, Cfg.partitions
-)-1:0] part_cfg_i[Cfg.partitions],
+    input part_cfg_t part_cfg_i[Cfg.partitions],
 
     // Victim choice at S3
     input  logic [   kls_pkg::part_width(Cfg)-1:0]                               req_part_i,
@@ -67,7 +66,7 @@ Cfg.ways, Cfg.partitions
   logic      [Partitions-1:0][15:0] max_lines_q;
 
   for (genvar part = 0; part < Partitions; part++) begin : gen_cfg
-    assign part_cfg[part] = part_cfg_t'(part_cfg_i[part]);
+    assign part_cfg[part] = part_cfg_i[part];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -3,33 +3,43 @@
 
 module kls_regs #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
-    parameter type event_t = logic
+    parameter type event_t = logic,
+    parameter type part_cfg_t = logic
 ) (
-    clk_i,
-    rst_ni,
-    apb_psel_i,
-    apb_penable_i,
-    apb_pwrite_i,
-    apb_paddr_i,
-    apb_pwdata_i,
-    apb_pstrb_i,
-    apb_pprot_i,
-    apb_pready_o,
-    apb_prdata_o,
-    apb_pslverr_o,
-    irq_o,
-    enable_o,
-    part_cfg_o,
-    init_done_i,
-    occupancy_i,
-    pool_used_i,
-    event_valid_i,
-    event_i,
-    maint_valid_o,
-    maint_cmd_o,
-    maint_ready_i,
-    maint_rsp_valid_i,
-    maint_rsp_data_i
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB
+    input  logic        apb_psel_i,
+    input  logic        apb_penable_i,
+    input  logic        apb_pwrite_i,
+    input  logic [15:0] apb_paddr_i,
+    input  logic [31:0] apb_pwdata_i,
+    input  logic [ 3:0] apb_pstrb_i,
+    // Every access is served alike, whatever its protection type.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ 2:0] apb_pprot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        apb_pready_o,
+    output logic [31:0] apb_prdata_o,
+    output logic        apb_pslverr_o,
+    output logic        irq_o,
+
+    // Configuration and status
+    output logic                                                 enable_o,
+    output part_cfg_t                                            part_cfg_o   [Cfg.partitions],
+    input  logic      [Cfg.slices-1:0]                           init_done_i,
+    input  logic      [Cfg.slices-1:0][Cfg.partitions-1:0][15:0] occupancy_i,
+    input  logic      [Cfg.slices-1:0][Cfg.partitions-1:0][10:0] pool_used_i,
+    input  logic      [Cfg.slices-1:0]                           event_valid_i,
+    input  event_t    [Cfg.slices-1:0]                           event_i,
+
+    // Maintenance
+    output logic                [Cfg.slices-1:0]       maint_valid_o,
+    output kls_pkg::maint_cmd_t                        maint_cmd_o,
+    input  logic                [Cfg.slices-1:0]       maint_ready_i,
+    input  logic                [Cfg.slices-1:0]       maint_rsp_valid_i,
+    input  logic                [Cfg.slices-1:0][63:0] maint_rsp_data_i
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -43,40 +53,6 @@ module kls_regs #(
   localparam int unsigned RspDepth = 4;
   localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
   localparam int unsigned ErrCountWidth = 16;
-
-  // Ports
-  // They are declared in the body because their types come from the slice type macro.
-  input logic clk_i;
-  input logic rst_ni;
-  input logic apb_psel_i;
-  input logic apb_penable_i;
-  input logic apb_pwrite_i;
-  input logic [15:0] apb_paddr_i;
-  input logic [31:0] apb_pwdata_i;
-  input logic [3:0] apb_pstrb_i;
-  // Every access is served alike, whatever its protection type.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic [2:0] apb_pprot_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic apb_pready_o;
-  output logic [31:0] apb_prdata_o;
-  output logic apb_pslverr_o;
-  output logic irq_o;
-  output logic enable_o;
-  output part_cfg_t part_cfg_o[Cfg.partitions];
-  input logic [Slices-1:0] init_done_i;
-  input logic [Slices-1:0][Partitions-1:0][15:0] occupancy_i;
-  input logic [Slices-1:0][Partitions-1:0][10:0] pool_used_i;
-  input logic [Slices-1:0] event_valid_i;
-  // Only the error fields and the fields that the counters decode are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input event_t [Slices-1:0] event_i;
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic [Slices-1:0] maint_valid_o;
-  output kls_pkg::maint_cmd_t maint_cmd_o;
-  input logic [Slices-1:0] maint_ready_i;
-  input logic [Slices-1:0] maint_rsp_valid_i;
-  input logic [Slices-1:0][63:0] maint_rsp_data_i;
 
   typedef logic [SliceWidth-1:0] slice_t;
   typedef logic [31:0] word_t;

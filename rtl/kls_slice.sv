@@ -18,14 +18,15 @@ module kls_slice #(
     parameter type axi_ar_t = logic,
     parameter type axi_r_t = logic,
     parameter type event_t = logic,
-    parameter type part_cfg_port_t = logic
+    parameter type part_cfg_t = logic,
+    parameter type admit_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Configuration and status
     input  logic                                           enable_i,
-    input  part_cfg_port_t                                 part_cfg_i       [Cfg.partitions],
+    input  part_cfg_t                                      part_cfg_i       [Cfg.partitions],
     output logic                                           init_done_o,
     output logic                [Cfg.partitions-1:0][15:0] occupancy_o,
     output logic                [Cfg.partitions-1:0][10:0] pool_used_o,
@@ -91,9 +92,6 @@ module kls_slice #(
 
   `KLS_SLICE_TYPES(Cfg)
 
-  localparam int unsigned CorePartCfgWidth = kls_core_pkg::part_cfg_width(Cfg.ways, Cfg.partitions);
-  localparam int unsigned CoreAdmitWidth = $bits(admit_t);
-
   // Ingress and admission
   logic free_valid;
   trk_t free_tracker;
@@ -103,7 +101,6 @@ module kls_slice #(
   part_t retire_part;
   logic ingress_error_valid;
   kls_pkg::err_e ingress_error;
-  logic [CorePartCfgWidth-1:0] core_part_cfg[Cfg.partitions];
 
   // Initialization
   logic init_valid;
@@ -244,19 +241,13 @@ module kls_slice #(
   way_t core_error_way;
   logic core_wdata_ready;
 
-  part_cfg_t part_cfg[Cfg.partitions];
-
-  // Retype the partition configuration
-  for (genvar part = 0; part < Cfg.partitions; part++) begin : g_part_cfg
-    assign part_cfg[part] = part_cfg_t'(part_cfg_i[part]);
-    assign core_part_cfg[part] = CorePartCfgWidth'(part_cfg_i[part]);
-  end
-
   // Ingress
   kls_ingress #(
       .Cfg       (Cfg),
       .core_req_t(core_req_t),
-      .io_req_t  (io_req_t)
+      .io_req_t  (io_req_t),
+      .part_cfg_t(part_cfg_t),
+      .admit_t   (admit_t)
   ) u_ingress (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -268,7 +259,7 @@ module kls_slice #(
       .io_req_ready_o  (),
       .enable_i        (enable_i),
       .init_done_i     (init_done),
-      .part_cfg_i      (part_cfg),
+      .part_cfg_i      (part_cfg_i),
       .free_valid_i    (free_valid),
       .free_tracker_i  (free_tracker),
       .maint_busy_i    (1'b0),
@@ -284,17 +275,19 @@ module kls_slice #(
   kls_core #(
       .Cfg         (Cfg),
       .core_wdata_t(core_wdata_t),
-      .event_t     (event_t)
+      .event_t     (event_t),
+      .part_cfg_t  (part_cfg_t),
+      .admit_t     (admit_t)
   ) u_core (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .enable_i           (enable_i),
-      .part_cfg_i         (core_part_cfg),
+      .part_cfg_i         (part_cfg_i),
       .occupancy_o        (occupancy_o),
       .free_valid_o       (free_valid),
       .free_tracker_o     (free_tracker),
       .admit_valid_i      (admit_valid),
-      .admit_i            (CoreAdmitWidth'(admit)),
+      .admit_i            (admit),
       .retire_valid_o     (retire_valid),
       .retire_part_o      (retire_part),
       .init_valid_i       (init_valid),

@@ -4,6 +4,7 @@
 
 module kls_tag_pipe #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type part_cfg_t = logic,
     parameter type issue_port_t = logic,
     parameter type report_port_t = logic,
     parameter type event_t = logic
@@ -12,9 +13,7 @@ module kls_tag_pipe #(
     input logic rst_ni,
 
     // Configuration
-    input logic [kls_core_pkg::part_cfg_width(
-Cfg.ways, Cfg.partitions
-)-1:0] part_cfg_i[Cfg.partitions],
+    input part_cfg_t part_cfg_i[Cfg.partitions],
     output logic [Cfg.partitions-1:0][15:0] occupancy_o,
 
     // Initialization sweep
@@ -448,7 +447,8 @@ Cfg.ways, Cfg.partitions
   end
 
   kls_partition #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .part_cfg_t(part_cfg_t)
   ) u_partition (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

@@ -153,11 +153,11 @@ module kls_tracker #(
 
   entry_t      [Trackers-1:0] trk_q;
   entry_t      [Trackers-1:0] trk_d;
-  admit_t                     admit;
+  admit_port_t                admit;
   report_t                    report;
   core_wdata_t                wdata;
 
-  assign admit  = admit_t'(admit_i);
+  assign admit  = admit_i;
   assign report = report_t'(report_i);
   assign wdata  = core_wdata_i;
 

@@ -152,21 +152,24 @@
     tag_t tag; \
     kls_pkg::dir_mode_e dir_mode; \
     dir_payload_t dir; \
-  } tag_entry_t; \
+  } tag_entry_t;
+
+// Slice structs on unit ports, declared once per build and passed down as type parameters.
+`define KLS_PORT_TYPES(cfg) \
   typedef struct packed { \
-    trk_t tracker; \
+    logic [kls_pkg::tracker_width(cfg)-1:0] tracker; \
     kls_pkg::req_op_e op; \
-    line_addr_t addr; \
-    core_t core; \
-    part_t part; \
-    part_t target_part; \
+    logic [kls_pkg::line_addr_width(cfg)-1:0] addr; \
+    logic [kls_pkg::core_width(cfg)-1:0] core; \
+    logic [kls_pkg::part_width(cfg)-1:0] part; \
+    logic [kls_pkg::part_width(cfg)-1:0] target_part; \
     logic target_core_valid; \
-    core_t target_core; \
-    txn_t txn_id; \
+    logic [kls_pkg::core_width(cfg)-1:0] target_core; \
+    logic [cfg.txn_id_width-1:0] txn_id; \
     logic pool_credit; \
   } admit_t; \
   typedef struct packed { \
-    way_mask_t way_mask; \
+    logic [cfg.ways-1:0] way_mask; \
     logic [15:0] min_lines; \
     logic [15:0] max_lines; \
     logic [5:0] reserved_trackers; \
@@ -176,7 +179,7 @@
     logic [3:0] weight; \
     logic [10:0] pool_quota; \
     logic [4:0] stash_quota; \
-    part_vec_t stash_permit; \
+    logic [cfg.partitions-1:0] stash_permit; \
   } part_cfg_t;
 
 `endif

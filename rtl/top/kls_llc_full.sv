@@ -92,7 +92,9 @@ module kls_llc_full
       .axi_b_t     (axi_b_t),
       .axi_ar_t    (axi_ar_t),
       .axi_r_t     (axi_r_t),
-      .event_t     (event_t)
+      .event_t     (event_t),
+      .part_cfg_t  (part_cfg_t),
+      .admit_t     (admit_t)
   ) u_llc (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

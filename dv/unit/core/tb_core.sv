@@ -8,6 +8,8 @@ module tb_core;
 
   typedef kls_llc_small_pkg::core_wdata_t core_wdata_t;
   typedef kls_llc_small_pkg::event_t event_t;
+  typedef kls_llc_small_pkg::part_cfg_t part_cfg_t;
+  typedef kls_llc_small_pkg::admit_t admit_t;
 
   localparam int unsigned Cores = Cfg.cores;
   localparam int unsigned Trackers = Cfg.trackers;
@@ -18,7 +20,6 @@ module tb_core;
   localparam int unsigned PendingWrites = Cfg.pending_writes;
   localparam int unsigned SetWidth = kls_pkg::set_width(Cfg);
   localparam int unsigned WayWidth = kls_pkg::way_width(Cfg);
-  localparam int unsigned PartCfgWidth = kls_core_pkg::part_cfg_width(Cfg.ways, Cfg.partitions);
   localparam int unsigned HitSlots = 4;
   localparam int unsigned RspSlots = 4;
   localparam int unsigned SnoopSlots = 4;
@@ -71,7 +72,7 @@ module tb_core;
   endfunction
 
   // Device under test
-  logic [PartCfgWidth-1:0] part_cfg[Partitions];
+  part_cfg_t part_cfg[Partitions];
   logic [Partitions-1:0][15:0] occupancy;
   logic free_valid;
   trk_t free_tracker;
@@ -182,7 +183,9 @@ module tb_core;
   kls_core #(
       .Cfg         (Cfg),
       .core_wdata_t(core_wdata_t),
-      .event_t     (event_t)
+      .event_t     (event_t),
+      .part_cfg_t  (part_cfg_t),
+      .admit_t     (admit_t)
   ) u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
@@ -2385,13 +2388,13 @@ module tb_core;
     part_cfg_t   config_value;
     int unsigned no_alloc_before;
     start_test("partition_limits");
-    config_value = part_cfg_t'(part_cfg[1]);
+    config_value = part_cfg[1];
     config_value.min_lines = 16'd2;
     part_cfg[1] = config_value;
-    config_value = part_cfg_t'(part_cfg[2]);
+    config_value = part_cfg[2];
     config_value.max_lines = 16'd4;
     part_cfg[2] = config_value;
-    config_value = part_cfg_t'(part_cfg[0]);
+    config_value = part_cfg[0];
     config_value.way_mask = way_mask_t'(8'h0f);
     part_cfg[0] = config_value;
 
@@ -2540,7 +2543,7 @@ module tb_core;
     int unsigned bad_acks;
     line_addr_t  line;
     start_test("bad_compack");
-    config_value = part_cfg_t'(part_cfg[3]);
+    config_value = part_cfg[3];
     config_value.way_mask = '0;
     part_cfg[3] = config_value;
     errors_expected = 4;

@@ -7,6 +7,7 @@ module tb_ingress #(
 
   `KLS_CHANNEL_TYPES(Cfg)
   `KLS_SLICE_TYPES(Cfg)
+  `KLS_PORT_TYPES(Cfg)
 
   localparam int unsigned Partitions = Cfg.partitions;
   localparam int unsigned Entries = Cfg.ingress_entries;
@@ -71,7 +72,9 @@ module tb_ingress #(
   kls_ingress #(
       .Cfg       (Cfg),
       .core_req_t(core_req_t),
-      .io_req_t  (io_req_t)
+      .io_req_t  (io_req_t),
+      .part_cfg_t(part_cfg_t),
+      .admit_t   (admit_t)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),

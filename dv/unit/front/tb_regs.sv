@@ -7,6 +7,7 @@ module tb_regs #(
 
   `KLS_CHANNEL_TYPES(Cfg)
   `KLS_SLICE_TYPES(Cfg)
+  `KLS_PORT_TYPES(Cfg)
 
   localparam int unsigned Slices = Cfg.slices;
   localparam int unsigned Partitions = Cfg.partitions;
@@ -72,8 +73,9 @@ module tb_regs #(
   logic                [Slices-1:0][          63:0]       maint_rsp_data;
 
   kls_regs #(
-      .Cfg    (Cfg),
-      .event_t(event_t)
+      .Cfg       (Cfg),
+      .event_t   (event_t),
+      .part_cfg_t(part_cfg_t)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
