@@ -4,6 +4,7 @@ rtl/kls_pkg.sv
 rtl/kls_core_pkg.sv
 rtl/top/kls_llc_small_pkg.sv
 rtl/kls_wdrr.sv
+rtl/kls_ingress_account.sv
 rtl/kls_ingress.sv
 rtl/kls_partition.sv
 rtl/kls_dir_decide.sv

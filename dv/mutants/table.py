@@ -24,7 +24,7 @@ HEADER = """\
 
 # Units and their source files, in draw order
 UNITS = {
-    "ingress": ["rtl/kls_ingress.sv", "rtl/kls_wdrr.sv"],
+    "ingress": ["rtl/kls_ingress.sv", "rtl/kls_ingress_account.sv", "rtl/kls_wdrr.sv"],
     "tag_pipe": ["rtl/kls_tag_pipe.sv", "rtl/kls_tag_arrays.sv", "rtl/kls_tag_hazard.sv",
                  "rtl/kls_dir_decide.sv"],
     "partition": ["rtl/kls_partition.sv"],

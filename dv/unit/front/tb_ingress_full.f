@@ -2,6 +2,7 @@
 rtl/kls_pkg.sv
 -f rtl/lib/kls_lib.f
 rtl/kls_wdrr.sv
+rtl/kls_ingress_account.sv
 rtl/kls_ingress.sv
 dv/unit/front/tb_ingress.sv
 dv/unit/front/tb_ingress_full.sv
