@@ -95,13 +95,6 @@ module kls_regs #(
     slice_t slice;
   } decode_t;
 
-  // Counter kinds of one event
-  typedef enum logic [1:0] {
-    CountHit,
-    CountMiss,
-    CountStash
-  } count_e;
-
   // Global offsets
   localparam logic [15:0] AddrId = 16'h0000;
   localparam logic [15:0] AddrGeometry = 16'h0004;
@@ -456,132 +449,48 @@ module kls_regs #(
 
   // Per-slice logs, counters and responses
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
-    logic                                    commit;
-    logic                                    core_read;
-    logic                                    clear_log;
-    logic                                    keep_log;
-    logic                                    ev_error_q;
-    kls_pkg::err_e                           ev_code_q;
-    set_t                                    ev_set_q;
-    way_t                                    ev_way_q;
-    logic                                    ev_count_q;
-    count_e                                  ev_kind_q;
-    part_t                                   ev_part_q;
-    logic                                    err_valid_q;
-    kls_pkg::err_e                           err_code_q;
-    set_t                                    err_set_q;
-    way_t                                    err_way_q;
-    logic          [ErrCountWidth-1:0]       err_count_q;
-    logic          [   Partitions-1:0][31:0] hits_q;
-    logic          [   Partitions-1:0][31:0] misses_q;
-    logic          [   Partitions-1:0][31:0] stashes_q;
-    rsp_count_t                              outstanding_q;
-    logic                                    rsp_push_ready;
-    logic                                    rsp_full;
-    logic                                    rsp_empty;
+    logic       slice_write;
+    logic       clear_log;
+    logic       hits_write;
+    logic       misses_write;
+    logic       stashes_write;
+    rsp_count_t outstanding_q;
+    logic       rsp_push_ready;
+    logic       rsp_full;
+    logic       rsp_empty;
 
-    // Classify the event
-    // An error can ride on any event. Hits and misses are counted for core reads in the
-    // requesting partition, and stashes in the partition that owns the stashed line.
-    assign commit = event_valid_i[slice] && (event_i[slice].kind == kls_pkg::EvCommit);
-    assign core_read = (event_i[slice].opcode == kls_pkg::ReqReadShared) ||
-        (event_i[slice].opcode == kls_pkg::ReqReadUnique) ||
-        (event_i[slice].opcode == kls_pkg::ReqCleanUnique);
+    // Decode the writes to this slice
+    assign slice_write = write && decode_q.slice == slice_t'(slice);
+    assign clear_log = slice_write && decode_q.kind == RegSliceErr && clear_bits[ErrValidBit];
+    assign hits_write = slice_write && decode_q.kind == RegHits;
+    assign misses_write = slice_write && decode_q.kind == RegMisses;
+    assign stashes_write = slice_write && decode_q.kind == RegStashes;
 
-    // Register the event
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        ev_error_q <= 1'b0;
-        ev_code_q  <= kls_pkg::ErrNone;
-        ev_set_q   <= '0;
-        ev_way_q   <= '0;
-        ev_count_q <= 1'b0;
-        ev_kind_q  <= CountHit;
-        ev_part_q  <= '0;
-      end else begin
-        ev_error_q <= event_valid_i[slice] && (event_i[slice].err != kls_pkg::ErrNone);
-        ev_code_q  <= event_i[slice].err;
-        ev_set_q   <= event_i[slice].err_set;
-        ev_way_q   <= event_i[slice].err_way;
-        ev_count_q <= 1'b0;
-        ev_kind_q  <= CountHit;
-        ev_part_q  <= event_i[slice].req_part;
-        if (commit && core_read && event_i[slice].hit) begin
-          ev_count_q <= 1'b1;
-        end else if (commit && core_read && event_i[slice].alloc) begin
-          ev_count_q <= 1'b1;
-          ev_kind_q  <= CountMiss;
-        end else if (commit && (event_i[slice].opcode == kls_pkg::ReqIoWrite) && event_i[slice].line_valid &&
-                     event_i[slice].line_stash) begin
-          ev_count_q <= 1'b1;
-          ev_kind_q  <= CountStash;
-          ev_part_q  <= event_i[slice].line_part;
-        end
-      end
-    end
-
-    // Keep the first error and count them all
-    // Clearing the log in the cycle of a new error leaves that error as the first one.
-    assign clear_log = write && decode_q.kind == RegSliceErr && decode_q.slice == slice_t'(slice) &&
-        clear_bits[ErrValidBit];
-    assign keep_log = err_valid_q && !clear_log;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        err_valid_q <= 1'b0;
-        err_code_q  <= kls_pkg::ErrNone;
-        err_set_q   <= '0;
-        err_way_q   <= '0;
-        err_count_q <= '0;
-      end else begin
-        if (clear_log) begin
-          err_valid_q <= 1'b0;
-          err_code_q  <= kls_pkg::ErrNone;
-          err_set_q   <= '0;
-          err_way_q   <= '0;
-          err_count_q <= '0;
-        end
-        if (ev_error_q) begin
-          if (!keep_log) begin
-            err_valid_q <= 1'b1;
-            err_code_q  <= ev_code_q;
-            err_set_q   <= ev_set_q;
-            err_way_q   <= ev_way_q;
-          end
-          if (clear_log) begin
-            err_count_q <= ErrCountWidth'(1);
-          end else if (err_count_q != '1) begin
-            err_count_q <= err_count_q + 1'b1;
-          end
-        end
-      end
-    end
-
-    // Count hits, misses and stashes
-    // A software write to a counter wins over an event in the same cycle.
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        hits_q <= '0;
-        misses_q <= '0;
-        stashes_q <= '0;
-      end else begin
-        if (ev_count_q) begin
-          case (ev_kind_q)
-            CountHit:  hits_q[ev_part_q] <= hits_q[ev_part_q] + 1'b1;
-            CountMiss: misses_q[ev_part_q] <= misses_q[ev_part_q] + 1'b1;
-            default:   stashes_q[ev_part_q] <= stashes_q[ev_part_q] + 1'b1;
-          endcase
-        end
-        if (write && decode_q.slice == slice_t'(slice)) begin
-          case (decode_q.kind)
-            RegHits: hits_q[decode_q.part] <= write_image;
-            RegMisses: misses_q[decode_q.part] <= write_image;
-            RegStashes: stashes_q[decode_q.part] <= write_image;
-            default: ;
-          endcase
-        end
-      end
-    end
+    kls_regs_events #(
+        .Cfg          (Cfg),
+        .event_t      (event_t),
+        .ErrCountWidth(ErrCountWidth)
+    ) u_events (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .event_valid_i  (event_valid_i[slice]),
+        .event_i        (event_i[slice]),
+        .clear_log_i    (clear_log),
+        .hits_write_i   (hits_write),
+        .misses_write_i (misses_write),
+        .stashes_write_i(stashes_write),
+        .write_part_i   (decode_q.part),
+        .write_data_i   (write_image),
+        .error_o        (ev_error[slice]),
+        .err_valid_o    (err_valid[slice]),
+        .err_code_o     (err_code[slice]),
+        .err_set_o      (err_set[slice]),
+        .err_way_o      (err_way[slice]),
+        .err_count_o    (err_count[slice]),
+        .hits_o         (hits[slice]),
+        .misses_o       (misses[slice]),
+        .stashes_o      (stashes[slice])
+    );
 
     // Queue maintenance responses
     assign rsp_pop[slice] = write && decode_q.kind == RegSliceMaintStatus &&
@@ -614,16 +523,6 @@ module kls_regs #(
       end
     end
 
-    // Collect the slice state for reads
-    assign ev_error[slice] = ev_error_q;
-    assign err_valid[slice] = err_valid_q;
-    assign err_code[slice] = err_code_q;
-    assign err_set[slice] = err_set_q;
-    assign err_way[slice] = err_way_q;
-    assign err_count[slice] = err_count_q;
-    assign hits[slice] = hits_q;
-    assign misses[slice] = misses_q;
-    assign stashes[slice] = stashes_q;
     assign maint_outstanding[slice] = outstanding_q;
 
 `ifndef SYNTHESIS

@@ -35,7 +35,7 @@ UNITS = {
     "directory": ["rtl/kls_directory.sv"],
     "rsp_out": ["rtl/kls_rsp_out.sv"],
     "delete": ["rtl/kls_delete.sv"],
-    "regs": ["rtl/kls_regs.sv"],
+    "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv"],
     "lib": ["rtl/lib/*.sv"],
 }
 
