@@ -4,6 +4,7 @@ rtl/kls_pkg.sv
 rtl/kls_core_pkg.sv
 rtl/top/kls_llc_small_pkg.sv
 rtl/kls_wdrr.sv
+rtl/kls_ingress_account.sv
 rtl/kls_ingress.sv
 rtl/kls_partition.sv
 rtl/kls_dir_decide.sv
@@ -19,6 +20,7 @@ rtl/kls_mem_port.sv
 rtl/kls_directory.sv
 rtl/kls_rsp_out.sv
 rtl/kls_delete.sv
+rtl/kls_regs_events.sv
 rtl/kls_regs.sv
 rtl/kls_slice.sv
 rtl/kls_llc.sv
