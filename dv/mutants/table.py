@@ -13,15 +13,6 @@ KINDS = ("control", "data")
 STATUSES = ("", "killed", "survived", "no-build", "line-gone", "timeout", "error")
 MAX_WAIVERS = 2
 
-HEADER = """\
-# Mutant table
-# Every row is a deliberate test bug. A row is applied only to a copy of the source tree under
-# build/mutants, never to the design itself.
-# Rows are drawn by dv/mutants/draw.py, which only appends. The test and waiver columns are
-# filled in by hand and the status column by dv/mutants/run.py --update-table. A row is removed
-# by hand only when its line is gone or it does not build, with the reason in the commit.
-"""
-
 # Units and their source files, in draw order
 UNITS = {
     "ingress": ["rtl/kls_ingress.sv", "rtl/kls_wdrr.sv"],
