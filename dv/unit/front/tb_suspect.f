@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/kls_pkg.sv
+rtl/kls_suspect.sv
+dv/unit/front/tb_suspect.sv
