@@ -223,7 +223,8 @@ set, way          10, 4 / 10, 3       the tag entry written
 line_valid        1                   the entry holds a valid line after the write
 line_addr         41                  line address (byte address bits [47:7]) of the entry
 line_part         4 / 2               partition that owns the line
-line_dirty        1                   the slice copy differs from memory
+line_dirty        1                   the slice copy differs from memory once the memory writes that the slice
+                                      has already queued for the line are done
 line_stash        1                   the line was stashed and not yet read by a core
 dir_mode          2                   0 none, 1 owner pointer, 2 cluster vector, 3 pool pointer
 dir               10 / 8              owner core, cluster vector or pool index
