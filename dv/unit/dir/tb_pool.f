@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/kls_pkg.sv
+-f rtl/lib/kls_lib.f
+rtl/kls_pool.sv
+rtl/kls_pool_credit.sv
+dv/unit/dir/tb_pool.sv
