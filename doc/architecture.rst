@@ -93,6 +93,49 @@ Each tag entry holds the directory state of its line: none, an owner pointer, an
 
 An upgrade is answered without data only when the directory names the requester exactly, because a cluster bit cannot show that the core still holds the line. A WriteBack is accepted only when the entry's owner pointer names the sender. A WriteBack in any other state is completed and its data dropped, because the sender lost the line to a snoop and newer data may already be in the slice.
 
+Sharer pool
+-----------
+
+The pool is built as two units, ``kls_pool`` and ``kls_pool_credit``, which the slice does not instantiate yet. Until they are wired into the tag pipeline, every shared line uses the cluster vector (see Features not yet served in the interface specification).
+
+``kls_pool`` holds the sharer vectors of one slice, 1,024 in the full build and 256 in the small build. Each entry is a vector with one bit per core of the build and its SECDED check bits, stored in a ``kls_ram_1r1w`` array. A read returns the corrected vector in the second cycle after the index is given, together with a corrected and an uncorrectable flag. An uncorrectable vector is returned as every core. The pipeline should then leave the entry unwritten, so that it keeps counting as every core (Protocol models, Rules the specification must state, rule 12). A write replaces a whole entry at S4. A read in the same cycle as a write of the same entry returns the old vector, so the pipeline bypass must carry pool writes as it carries tag writes.
+
+The free list hands out an index without searching the array. Indices that were never used since reset come from a counter, so the pool needs no initialization sweep. A freed index enters a four-entry ready queue in the next cycle when the queue has room. Otherwise it is written to a spill array, which holds one index per entry, and is fetched back as the queue drains. The spill array is 1,024 x 10 bits in the full build (eight ``fakeregfile_128x64`` macros per slice, which the RAM mapping tables do not list yet) and flip-flops in the small build. An index is taken and freed at the S3 commit, and the free count changes at that commit, not at the S4 write. From the second cycle after reset, the ready queue is never empty while an index is free that was never used or was freed two or more cycles earlier.
+
+``kls_pool_credit`` keeps, for each partition, its quota from ``PART_QUOTAS.POOL``, the entries it holds and the credits it has outstanding, and for the slice a spare count of free entries that no credit claims. A credit is granted at admission only while the partition's held entries and credits are below its quota and the spare count is above zero, so every credit finds an entry at S3. The grant is a registered bit per partition (``available_o``), which already counts the events of the cycle before, and the grant only selects one of these bits. Quotas that add up to more than the pool are therefore served in admission order. The quota inputs are registered, and a change affects grants from the second cycle after it. A quota lowered below what a partition already uses stops its grants, and its held entries and credits stay until they are freed or returned.
+
+The two units are kept in step by their wiring. Each index taken from ``kls_pool`` must be a credit conversion of ``kls_pool_credit`` in the same cycle, and each index freed must be an entry-freed event in the same cycle. A credit must be converted no earlier than the second cycle after its grant, which the path from admission to S3 always meets. The held counts feed the ``POOL_USED`` counters.
+
+====================  ===  =======================================================
+``kls_pool`` port     Dir  Description
+====================  ===  =======================================================
+read_i                in   read the entry at ``read_index_i``
+read_valid_o          out  vector valid, two cycles after ``read_i``
+read_vector_o         out  vector over every core, all ones when uncorrectable
+read_corrected_o      out  a single-bit error was corrected (``ErrPoolCorrected``)
+read_uncorrectable_o  out  uncorrectable error (``ErrPoolFatal``)
+write_i               in   write ``write_vector_i`` to ``write_index_i``, at S4
+take_valid_o          out  an index is ready in ``take_index_o``
+take_i                in   take the ready index, at the S3 commit
+free_i                in   free ``free_index_i``, at the S3 commit
+free_count_o          out  free entries, registered
+====================  ===  =======================================================
+
+========================  ===  ===================================================
+``kls_pool_credit`` port  Dir  Description
+========================  ===  ===================================================
+quota_i                   in   quota of each partition, 11 bits
+available_o               out  registered credit bit of each partition
+request_i                 in   credit request at admission, for ``request_part_i``
+grant_o                   out  credit granted
+return_i                  in   credit of ``return_part_i`` returned unused
+convert_i                 in   credit of ``convert_part_i`` converted to an entry
+free_i                    in   entry of ``free_part_i`` freed
+held_o                    out  entries held by each partition, 11 bits
+========================  ===  ===================================================
+
+The testbench ``dv/unit/dir/tb_pool.sv`` drives both units together as the pipeline would and compares every output in every cycle with its own model of the free list, the vectors and the credits. It runs as ``dir_pool`` and ``dir_pool_verilator`` on the small build and as ``dir_pool_full`` on the full build (``python3 dv/run_tests.py --filter 'dir_pool*'``).
+
 Victims and writebacks
 ----------------------
 
