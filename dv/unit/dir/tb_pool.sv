@@ -209,6 +209,7 @@ module tb_pool #(
   int unsigned uncorrectable_reads;
   int unsigned empty_cycles;
   int unsigned spill_fetches;
+  int unsigned spills_early;
 
   task automatic fail(string message);
     failures++;
@@ -566,6 +567,9 @@ module tb_pool #(
     if (dut_pool.fetch_q === 1'b1) begin
       spill_fetches++;
     end
+    if (dut_pool.spill_write === 1'b1 && dut_pool.fresh_left === 1'b1) begin
+      spills_early++;
+    end
     if (model_free_count == 0) begin
       empty_cycles++;
     end
@@ -744,6 +748,12 @@ module tb_pool #(
     rst_n = 1'b1;
     cycle = 0;
 
+    // Free entries while never-used indices remain
+    $display("tb_pool: churn before the pool was ever full");
+    draw_quotas(QuotaAll);
+    run(knobs(100, 10, 70, 60, 20, 0, 0, QuotaKeep), 400);
+    report("early churn");
+
     // Fill the whole pool with quotas that add up to more than it
     $display("tb_pool: allocation until the pool is empty");
     draw_quotas(QuotaAll);
@@ -867,8 +877,9 @@ module tb_pool #(
         takes, takes_reused, frees, returns, quota_drops);
     $display("tb_pool: reads clean %0d, corrected %0d, uncorrectable %0d", clean_reads,
              corrected_reads, uncorrectable_reads);
-    $display("tb_pool: cycles with the pool empty %0d, spilled indices fetched %0d", empty_cycles,
-             spill_fetches);
+    $display(
+        "tb_pool: cycles with the pool empty %0d, spilled indices fetched %0d (%0d spilled with never-used indices left)",
+        empty_cycles, spill_fetches, spills_early);
     require(refused_quota != 0, "no request was refused by its quota");
     require(refused_spare != 0, "no request was refused for want of entries");
     require(grants_oversubscribed != 0, "no grant under quotas that add up past the pool");
@@ -877,6 +888,7 @@ module tb_pool #(
     require(corrected_reads != 0 && uncorrectable_reads != 0, "error injection reached no read");
     require(empty_cycles != 0, "the pool was never empty");
     require(spill_fetches != 0, "no freed index went through the spill array");
+    require(spills_early != 0, "no index was spilled while never-used indices remained");
 
     $display("tb_pool: %0d checks, %0d failures", checks, failures);
     if (failures != 0) begin
