@@ -22,7 +22,7 @@ module tb_pool #(
   typedef logic [CodeWidth-1:0] code_t;
   typedef logic [QuotaWidth-1:0] quota_t;
 
-  // Percentages of each event per cycle, and the quota pattern of a phase
+  // Quota patterns
   typedef enum int unsigned {
     QuotaKeep,
     QuotaAll,
@@ -31,6 +31,7 @@ module tb_pool #(
     QuotaRandom
   } quota_mode_e;
 
+  // Percent chance of each event in a cycle, per mille for quota changes
   typedef struct {
     int unsigned request;
     int unsigned give_back;
@@ -252,15 +253,15 @@ module tb_pool #(
 
   // Draw new quotas
   function automatic void draw_quotas(quota_mode_e mode);
+    int unsigned kind;
     for (int unsigned part = 0; part < Partitions; part++) begin
       case (mode)
         QuotaAll: quota[part] = quota_t'(Entries);
         QuotaHalf: quota[part] = quota_t'(Entries / 2);
         QuotaSmall: quota[part] = quota_t'(random_below(6));
         QuotaRandom: begin
-          case (random_below(
-              4
-          ))
+          kind = random_below(4);
+          case (kind)
             0: quota[part] = quota_t'(random_below(4));
             1: quota[part] = quota_t'(random_below(Entries / Partitions + 1));
             2: quota[part] = quota_t'(random_below(Entries + 1));
