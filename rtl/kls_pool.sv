@@ -125,28 +125,28 @@ module kls_pool #(
   // Free list state
   // Indices never handed out since reset come from a counter, so the list needs no sweep. Freed
   // indices go to a short ready queue when it has room and are spilled to a RAM otherwise.
-  count_t                       free_q;
-  count_t                       fresh_q;
-  logic                         freed_q;
-  index_t                       freed_index_q;
-  index_t                       spill_write_q;
-  index_t                       spill_read_q;
-  count_t                       spill_count_q;
-  logic                         fetch_q;
-  index_t                       spill_rdata;
-  index_t [     ReadyDepth-1:0] ready_q;
-  logic   [  ReadyPtrWidth-1:0] ready_head_q;
-  logic   [  ReadyPtrWidth-1:0] ready_tail_q;
-  logic   [ReadyCountWidth-1:0] ready_count_q;
-  logic                         fresh_left;
-  logic                         push_fetch;
-  logic                         push_freed;
-  logic                         push_fresh;
-  logic   [                1:0] push_count;
-  index_t                       first_index;
-  index_t                       second_index;
-  logic                         spill_write;
-  logic                         fetch;
+  count_t                           free_q;
+  count_t                           fresh_q;
+  logic                             freed_q;
+  index_t                           freed_index_q;
+  index_t                           spill_write_q;
+  index_t                           spill_read_q;
+  count_t                           spill_count_q;
+  logic                             fetch_q;
+  index_t                           spill_rdata;
+  index_t     [     ReadyDepth-1:0] ready_q;
+  logic       [  ReadyPtrWidth-1:0] ready_head_q;
+  logic       [  ReadyPtrWidth-1:0] ready_tail_q;
+  logic       [ReadyCountWidth-1:0] ready_count_q;
+  logic                             fresh_left;
+  logic                             push_fetch;
+  logic                             push_freed;
+  logic                             push_fresh;
+  ready_sum_t                       push_count;
+  index_t                           first_index;
+  index_t                           second_index;
+  logic                             spill_write;
+  logic                             fetch;
 
   assign fresh_left = (fresh_q != count_t'(Entries));
 
@@ -159,7 +159,7 @@ module kls_pool #(
   assign push_fresh = fresh_left && !(push_fetch && push_freed) &&
       (ready_sum_t'(ready_count_q) + ready_sum_t'(push_fetch) + ready_sum_t'(push_freed) <
        ready_sum_t'(ReadyDepth));
-  assign push_count = 2'(push_fetch) + 2'(push_freed) + 2'(push_fresh);
+  assign push_count = ready_sum_t'(push_fetch) + ready_sum_t'(push_freed) + ready_sum_t'(push_fresh);
 
   always_comb begin
     if (push_fetch) begin
@@ -180,7 +180,7 @@ module kls_pool #(
   // Fetch a spilled index while its slot in the ready queue is certain
   // Only registered state decides the fetch, so the late take does not reach the RAM address.
   assign fetch = (spill_count_q != '0) &&
-      (ready_sum_t'(ready_count_q) + ready_sum_t'(push_count) < ready_sum_t'(ReadyDepth));
+      (ready_sum_t'(ready_count_q) + push_count < ready_sum_t'(ReadyDepth));
 
   kls_ram_1r1w #(
       .Depth(Entries),
@@ -200,7 +200,7 @@ module kls_pool #(
     if (push_count != '0) begin
       ready_q[ready_tail_q] <= first_index;
     end
-    if (push_count == 2'd2) begin
+    if (push_count == ready_sum_t'(2)) begin
       ready_q[ready_tail_q+1'b1] <= second_index;
     end
   end
