@@ -98,9 +98,15 @@ module kls_wb_buffer #(
   entry_vec_t                 free_d;
   count_t                     free_count_d;
   wb_idx_t                    first_free_d;
+  wb_idx_t                    second_free_d;
   logic                       avail_evict_q;
   logic                       avail_other_q;
-  wb_idx_t                    alloc_idx_q;
+  logic                       spare_evict_q;
+  logic                       spare_other_q;
+  wb_idx_t                    first_free_q;
+  wb_idx_t                    second_free_q;
+  logic                       reserved_q;
+  wb_idx_t                    reserved_idx_q;
   entry_vec_t                 match;
   entry_vec_t                 newest;
   logic                       freed_q;
@@ -122,7 +128,7 @@ module kls_wb_buffer #(
   always_comb begin
     state_d = state_q;
     if (alloc_valid_i) begin
-      state_d[alloc_idx_q] = EntryHeld;
+      state_d[alloc_idx_o] = EntryHeld;
     end
     if (commit_valid_i) begin
       state_d[commit_idx_i] = commit_write_i ? EntryQueued : EntryFree;
@@ -155,10 +161,10 @@ module kls_wb_buffer #(
         end
       end
       if (alloc_valid_i) begin
-        ack_seen_q[alloc_idx_q] <= 1'b0;
+        ack_seen_q[alloc_idx_o] <= 1'b0;
         for (int unsigned entry = 0; entry < Entries; entry++) begin
-          newer_q[alloc_idx_q][entry] <= (wb_idx_t'(entry) != alloc_idx_q);
-          newer_q[entry][alloc_idx_q] <= 1'b0;
+          newer_q[alloc_idx_o][entry] <= (wb_idx_t'(entry) != alloc_idx_o);
+          newer_q[entry][alloc_idx_o] <= 1'b0;
         end
       end
     end
@@ -166,7 +172,7 @@ module kls_wb_buffer #(
 
   always_ff @(posedge clk_i) begin
     if (alloc_valid_i) begin
-      addr_q[alloc_idx_q] <= alloc_addr_i;
+      addr_q[alloc_idx_o] <= alloc_addr_i;
     end
   end
 
@@ -189,45 +195,60 @@ module kls_wb_buffer #(
     end
   end
 
-  // Count free entries after this cycle
-  // Only reservations, commits without a write and finished writes change the free set, so the
-  // write-issue handshake stays out of this path.
+  // Count free entries after this cycle, before this cycle's reservation
+  // Only commits without a write and finished writes add to the free set, so neither the
+  // write-issue handshake nor the reservation from S3 enters this path. The reservation is
+  // registered and taken off when the flags are read in the next cycle.
   always_comb begin
-    free_count_d = '0;
-    first_free_d = '0;
+    free_count_d  = '0;
+    first_free_d  = '0;
+    second_free_d = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      free_d[entry] = (state_q[entry] == EntryFree) &&
-          !(alloc_valid_i && alloc_idx_q == wb_idx_t'(entry));
+      free_d[entry] = state_q[entry] == EntryFree;
       if ((commit_free && commit_idx_i == wb_idx_t'(entry)) ||
           (done_valid_i && done_idx_i == wb_idx_t'(entry))) begin
         free_d[entry] = 1'b1;
       end
       free_count_d += count_t'(free_d[entry]);
       if (free_d[entry]) begin
-        first_free_d = wb_idx_t'(entry);
+        second_free_d = first_free_d;
+        first_free_d  = wb_idx_t'(entry);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      avail_evict_q <= 1'b1;
-      avail_other_q <= 1'b1;
-      alloc_idx_q   <= '0;
+      avail_evict_q  <= 1'b1;
+      avail_other_q  <= 1'b1;
+      spare_evict_q  <= 1'b1;
+      spare_other_q  <= 1'b1;
+      first_free_q   <= '0;
+      second_free_q  <= '0;
+      reserved_q     <= 1'b0;
+      reserved_idx_q <= '0;
     end else begin
-      avail_evict_q <= (free_count_d != '0);
-      avail_other_q <= (free_count_d > count_t'(OtherFloor));
-      alloc_idx_q   <= first_free_d;
+      avail_evict_q  <= free_count_d != '0;
+      avail_other_q  <= free_count_d > count_t'(OtherFloor);
+      spare_evict_q  <= free_count_d > count_t'(1);
+      spare_other_q  <= free_count_d > count_t'(OtherFloor + 1);
+      first_free_q   <= first_free_d;
+      second_free_q  <= second_free_d;
+      reserved_q     <= alloc_valid_i;
+      reserved_idx_q <= alloc_idx_o;
     end
   end
 
-  assign avail_evict_o = avail_evict_q;
-  assign avail_other_o = avail_other_q;
-  assign alloc_idx_o   = alloc_idx_q;
+  // Leave out the entry reserved in the last cycle
+  // That entry was free before its reservation, so it is counted in the registered flags and may
+  // be the first free entry.
+  assign avail_evict_o = reserved_q ? spare_evict_q : avail_evict_q;
+  assign avail_other_o = reserved_q ? spare_other_q : avail_other_q;
+  assign alloc_idx_o = (reserved_q && first_free_q == reserved_idx_q) ? second_free_q : first_free_q;
 
   // Announce each freed entry once
   // Two entries can free in one cycle, so the second wake-up waits a cycle.
-  assign freed_total   = freed_backlog_q + count_t'(commit_free) + count_t'(done_valid_i);
+  assign freed_total = freed_backlog_q + count_t'(commit_free) + count_t'(done_valid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
