@@ -11,7 +11,8 @@ module kls_dir_decide #(
     input logic                                            hit_i,
     input entry_t                                          entry_i,
     input logic                                            ack_data_i,
-    input entry_t                                          victim_i,
+    input entry_t           [                Cfg.ways-1:0] lines_i,
+    input logic             [                Cfg.ways-1:0] victim_select_i,
 
     // Responses
     output logic                data_rsp_o,
@@ -37,11 +38,13 @@ module kls_dir_decide #(
     // Allocation on a read miss
     output logic                 alloc_o,
     output logic [Cfg.cores-1:0] victim_targets_o,
+    output logic                 victim_held_o,
     output logic                 victim_wb_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
 
+  localparam int unsigned Ways = Cfg.ways;
   localparam int unsigned Cores = Cfg.cores;
   localparam int unsigned ClusterCores = Cfg.cluster_cores;
   localparam int unsigned ClusterShift = $clog2(ClusterCores);
@@ -80,11 +83,9 @@ module kls_dir_decide #(
   core_vec_t  others;
   logic       owned_by_requester;
   tag_entry_t entry;
-  tag_entry_t victim;
   tag_entry_t updated;
 
   assign entry = tag_entry_t'(entry_i);
-  assign victim = tag_entry_t'(victim_i);
   assign line_holders = holders(entry.valid, entry.dir_mode, entry.dir);
   assign requester = core_vec_t'(1) << core_i;
   assign others = line_holders & ~requester;
@@ -207,11 +208,38 @@ module kls_dir_decide #(
   assign entry_o = entry_t'(updated);
 
   // Back-invalidate and write back the victim
-  assign victim_targets_o = holders(victim.valid, victim.dir_mode, victim.dir);
-  assign victim_wb_o = victim.valid && (victim.dirty || victim.dir_mode == kls_pkg::DirOwner);
+  // Every way is decoded before the victim is known, so the choice only selects the results.
+  tag_entry_t [Ways-1:0] lines;
+  core_vec_t  [Ways-1:0] way_targets;
+  way_mask_t             way_held;
+  way_mask_t             way_wb;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      lines[way] = tag_entry_t'(lines_i[way]);
+      way_targets[way] = holders(lines[way].valid, lines[way].dir_mode, lines[way].dir);
+      way_held[way] = way_targets[way] != '0;
+      way_wb[way] = lines[way].valid &&
+          (lines[way].dirty || lines[way].dir_mode == kls_pkg::DirOwner);
+    end
+  end
+
+  always_comb begin
+    victim_targets_o = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      victim_targets_o |= way_targets[way] & {Cores{victim_select_i[way]}};
+    end
+  end
+
+  assign victim_held_o = (way_held & victim_select_i) != '0;
+  assign victim_wb_o   = (way_wb & victim_select_i) != '0;
 
   logic unused_fields;
-  assign unused_fields = ^{victim.stash, victim.poison, victim.part, victim.tag};
-
+  always_comb begin
+    unused_fields = 1'b0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      unused_fields ^= ^{lines[way].stash, lines[way].poison, lines[way].part, lines[way].tag};
+    end
+  end
 
 endmodule

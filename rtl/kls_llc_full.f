@@ -9,6 +9,7 @@ rtl/kls_partition.sv
 rtl/kls_dir_decide.sv
 rtl/kls_tag_arrays.sv
 rtl/kls_tag_hazard.sv
+rtl/kls_tag_decide.sv
 rtl/kls_tag_pipe.sv
 rtl/kls_tracker.sv
 rtl/kls_core.sv

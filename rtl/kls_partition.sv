@@ -20,6 +20,7 @@ Cfg.ways, Cfg.partitions
     input  logic [Cfg.partitions*(Cfg.ways-1)-1:0]                               repl_i,
     output logic                                                                 victim_valid_o,
     output logic [    kls_pkg::way_width(Cfg)-1:0]                               victim_way_o,
+    output logic [                   Cfg.ways-1:0]                               victim_onehot_o,
 
     // Replacement update of the requesting partition
     input  logic                                   touch_valid_i,
@@ -44,20 +45,22 @@ Cfg.ways, Cfg.partitions
   localparam int unsigned Nodes = 2 * Ways - 1;
 
   typedef logic [TreeBits-1:0] tree_t;
+  typedef logic [Partitions-1:0] flags_t;
 
   part_cfg_t                        part_cfg          [Partitions];
 
   logic      [Partitions-1:0][15:0] occupancy_q;
   logic      [Partitions-1:0][15:0] occupancy_next;
-  logic      [Partitions-1:0][15:0] occupancy;
-  logic      [Partitions-1:0]       at_max;
-  logic      [Partitions-1:0]       protected_part;
+  flags_t                           at_max;
+  flags_t                           protected_part;
   tree_t                            tree;
   way_mask_t                        eligible;
   way_mask_t                        own_lines;
   way_mask_t                        unprotected_lines;
   way_mask_t                        candidates;
   logic      [     Nodes-1:0]       subtree_any;
+  tree_t                            turn_right;
+  way_mask_t                        victim_onehot;
 
   // Register the limits the victim choice uses
   // A configuration write then takes effect one cycle later, and the register inputs need not
@@ -84,11 +87,107 @@ Cfg.ways, Cfg.partitions
     end
   end
 
-  // Compare occupancy with the limits
+  // Count valid lines per partition
+  // The S3 decision is registered before it reaches the counters, so the count lags the pipeline
+  // by the one operation in S4.
+  logic   alloc_q;
+  part_t  alloc_part_q;
+  logic   release_q;
+  part_t  release_part_q;
+  flags_t growing;
+  flags_t shrinking;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= 1'b0;
+      alloc_part_q <= '0;
+      release_q <= 1'b0;
+      release_part_q <= '0;
+    end else begin
+      alloc_q <= alloc_valid_i;
+      alloc_part_q <= alloc_part_i;
+      release_q <= release_valid_i;
+      release_part_q <= release_part_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned part = 0; part < Partitions; part++) begin
-      at_max[part] = occupancy[part] >= max_lines_q[part];
-      protected_part[part] = occupancy[part] <= min_lines_q[part];
+      logic grow;
+      logic shrink;
+      grow = alloc_q && alloc_part_q == part_t'(part);
+      shrink = release_q && release_part_q == part_t'(part);
+      occupancy_next[part] = occupancy_q[part];
+      if (grow && !shrink) begin
+        occupancy_next[part] = occupancy_q[part] + 16'd1;
+      end else if (shrink && !grow) begin
+        occupancy_next[part] = occupancy_q[part] - 16'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupancy_q <= '0;
+    end else begin
+      occupancy_q <= occupancy_next;
+    end
+  end
+
+  assign occupancy_o = occupancy_q;
+
+  // Register the limit flags for every change S4 can bring
+  // The next count and the next limits give three flags per bound, one for each change that the
+  // operation now in S3 can make. S3 of the next cycle picks one with the registered decision, so
+  // it reads no adder or comparator and still sees its predecessor's allocation.
+  flags_t full_q;
+  flags_t full_if_alloc_q;
+  flags_t full_if_release_q;
+  flags_t protect_q;
+  flags_t protect_if_alloc_q;
+  flags_t protect_if_release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q               <= '1;
+      full_if_alloc_q      <= '1;
+      full_if_release_q    <= '0;
+      protect_q            <= '1;
+      protect_if_alloc_q   <= '0;
+      protect_if_release_q <= '1;
+    end else begin
+      for (int unsigned part = 0; part < Partitions; part++) begin
+        logic [16:0] count;
+        logic [16:0] max_lines;
+        logic [16:0] min_lines;
+        count = {1'b0, occupancy_next[part]};
+        max_lines = {1'b0, part_cfg[part].max_lines};
+        min_lines = {1'b0, part_cfg[part].min_lines};
+        full_q[part]               <= count >= max_lines;
+        full_if_alloc_q[part]      <= count + 17'd1 >= max_lines;
+        full_if_release_q[part]    <= count > max_lines;
+        protect_q[part]            <= count <= min_lines;
+        protect_if_alloc_q[part]   <= count < min_lines;
+        protect_if_release_q[part] <= count <= min_lines + 17'd1;
+      end
+    end
+  end
+
+  // Pick the flags of the operation in S4
+  always_comb begin
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      growing[part]   = alloc_q && alloc_part_q == part_t'(part);
+      shrinking[part] = release_q && release_part_q == part_t'(part);
+      if (growing[part] && !shrinking[part]) begin
+        at_max[part] = full_if_alloc_q[part];
+        protected_part[part] = protect_if_alloc_q[part];
+      end else if (shrinking[part] && !growing[part]) begin
+        at_max[part] = full_if_release_q[part];
+        protected_part[part] = protect_if_release_q[part];
+      end else begin
+        at_max[part] = full_q[part];
+        protected_part[part] = protect_q[part];
+      end
     end
   end
 
@@ -122,24 +221,44 @@ Cfg.ways, Cfg.partitions
     end
   end
 
-  // Walk the tree, turning away from empty subtrees
+  // Turn every node away from an empty subtree
   always_comb begin
-    int unsigned node;
-    logic go_right;
-    node = 0;
-    for (int unsigned level = 0; level < Levels; level++) begin
-      go_right = tree[node];
-      if (go_right && !subtree_any[2*node+2]) begin
-        go_right = 1'b0;
-      end else if (!go_right && !subtree_any[2*node+1]) begin
-        go_right = 1'b1;
+    for (int unsigned node = 0; node < TreeBits; node++) begin
+      turn_right[node] = tree[node];
+      if (tree[node] && !subtree_any[2*node+2]) begin
+        turn_right[node] = 1'b0;
+      end else if (!tree[node] && !subtree_any[2*node+1]) begin
+        turn_right[node] = 1'b1;
       end
-      node = 2 * node + 1 + 32'(go_right);
     end
-    victim_way_o = way_t'(node - TreeBits);
   end
 
-  assign victim_valid_o = candidates != '0;
+  // Select the way whose path follows every turn
+  // All paths are checked at once rather than walked level by level, to keep the walk short.
+  for (genvar way = 0; way < Ways; way++) begin : gen_path
+    logic [Levels-1:0] turns_match;
+
+    for (genvar level = 0; level < Levels; level++) begin : gen_level
+      localparam int unsigned Node = (1 << level) - 1 + (way >> (Levels - level));
+      localparam logic Right = 1'((way >> (Levels - 1 - level)) & 1);
+
+      assign turns_match[level] = turn_right[Node] == Right;
+    end
+
+    assign victim_onehot[way] = &turns_match;
+  end
+
+  always_comb begin
+    victim_way_o = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (victim_onehot[way]) begin
+        victim_way_o = victim_way_o | way_t'(way);
+      end
+    end
+  end
+
+  assign victim_valid_o  = candidates != '0;
+  assign victim_onehot_o = victim_onehot;
 
   // Point the tree away from the touched way
   always_comb begin
@@ -159,56 +278,11 @@ Cfg.ways, Cfg.partitions
     end
   end
 
-  // Count valid lines per partition
-  // The S3 decision is registered before it reaches the counters, to keep the counter adders off
-  // the S3 path. The limit checks add the registered change back, so they stay exact.
-  logic  alloc_q;
-  part_t alloc_part_q;
-  logic  release_q;
-  part_t release_part_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      alloc_q <= 1'b0;
-      alloc_part_q <= '0;
-      release_q <= 1'b0;
-      release_part_q <= '0;
-    end else begin
-      alloc_q <= alloc_valid_i;
-      alloc_part_q <= alloc_part_i;
-      release_q <= release_valid_i;
-      release_part_q <= release_part_i;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned part = 0; part < Partitions; part++) begin
-      logic grow;
-      logic shrink;
-      grow = alloc_q && alloc_part_q == part_t'(part);
-      shrink = release_q && release_part_q == part_t'(part);
-      occupancy_next[part] = occupancy_q[part];
-      if (grow && !shrink) begin
-        occupancy_next[part] = occupancy_q[part] + 16'd1;
-      end else if (shrink && !grow) begin
-        occupancy_next[part] = occupancy_q[part] - 16'd1;
-      end
-    end
-  end
+`ifndef SYNTHESIS
+  logic [Partitions-1:0][15:0] occupancy;
 
   assign occupancy = occupancy_next;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      occupancy_q <= '0;
-    end else begin
-      occupancy_q <= occupancy_next;
-    end
-  end
-
-  assign occupancy_o = occupancy_q;
-
-`ifndef SYNTHESIS
   if (Ways != (1 << Levels)) begin : gen_ways_check
     $error("kls_partition: ways must be a power of two");
   end
@@ -216,6 +290,27 @@ Cfg.ways, Cfg.partitions
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       victim_valid_o |-> candidates[victim_way_o] && !blocked_i[victim_way_o])
   else $error("kls_partition: victim way %0d is not a candidate", victim_way_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      turn_right
+  ) |-> $onehot(
+      victim_onehot
+  ) && victim_onehot[victim_way_o])
+  else $error("kls_partition: victim selection %b is not one way", victim_onehot);
+
+  for (genvar part = 0; part < Partitions; part++) begin : gen_flag_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        at_max[part] == (occupancy[part] >= max_lines_q[part]) &&
+        protected_part[part] == (occupancy[part] <= min_lines_q[part]))
+    else
+      $error(
+          "kls_partition: partition %0d limit flags %b %b disagree with occupancy %0d",
+          part,
+          at_max[part],
+          protected_part[part],
+          occupancy[part]
+      );
+  end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i && !(release_valid_i && release_part_i == alloc_part_i) |->

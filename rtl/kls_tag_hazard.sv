@@ -2,21 +2,22 @@
 `include "kls_types.svh"
 
 module kls_tag_hazard #(
-    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
-    localparam int unsigned Stages = 3
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall
 ) (
     input logic                                     lookup_i,
     input logic                                     fill_i,
     input logic [kls_pkg::line_addr_width(Cfg)-1:0] line_i,
 
-    // Matches on the line, the youngest stage first
-    input logic [      Cfg.trackers-1:0]                                    victim_match_i,
-    input logic [            Stages-1:0]                                    stage_victim_i,
-    input logic [            Stages-1:0][kls_pkg::line_addr_width(Cfg)-1:0] stage_victim_addr_i,
-    input logic [            Stages-1:0][  kls_pkg::tracker_width(Cfg)-1:0] stage_tracker_i,
-    input logic [Cfg.pending_writes-1:0]                                    pending_i,
-    input logic                                                             wb_hit_i,
-    input logic                                                             wb_freed_i,
+    // Victims of trackers, of S5 and the cycle after, and of S4
+    input logic [                 Cfg.trackers-1:0] victim_match_i,
+    input logic                                     later_victim_i,
+    input logic [  kls_pkg::tracker_width(Cfg)-1:0] later_owner_i,
+    input logic                                     ahead_victim_i,
+    input logic [kls_pkg::line_addr_width(Cfg)-1:0] ahead_victim_addr_i,
+    input logic [  kls_pkg::tracker_width(Cfg)-1:0] ahead_tracker_i,
+    input logic [           Cfg.pending_writes-1:0] pending_i,
+    input logic                                     wb_hit_i,
+    input logic                                     wb_freed_i,
 
     // Resources the pass needs and what is free
     input logic data_rsp_i,
@@ -51,11 +52,13 @@ module kls_tag_hazard #(
         owner_o = trk_t'(index);
       end
     end
-    for (int stage = Stages - 1; stage >= 0; stage--) begin
-      if (stage_victim_i[stage] && stage_victim_addr_i[stage] == line_i) begin
-        hazard_tracker = 1'b1;
-        owner_o = stage_tracker_i[stage];
-      end
+    if (later_victim_i) begin
+      hazard_tracker = 1'b1;
+      owner_o = later_owner_i;
+    end
+    if (ahead_victim_i && ahead_victim_addr_i == line_i) begin
+      hazard_tracker = 1'b1;
+      owner_o = ahead_tracker_i;
     end
   end
 

@@ -1,6 +1,7 @@
 // Tag pipeline
 `include "kls_types.svh"
 `include "kls_core_types.svh"
+`include "kls_tag_types.svh"
 
 module kls_tag_pipe #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
@@ -123,19 +124,10 @@ Cfg.ways, Cfg.partitions
 
   `KLS_SLICE_TYPES(Cfg)
   `KLS_CORE_TYPES(Cfg)
+  `KLS_TAG_STAGE_TYPES(Cfg)
 
   localparam int unsigned Ways = Cfg.ways;
   localparam int unsigned SetWidth = kls_pkg::set_width(Cfg);
-
-  typedef struct packed {
-    logic       valid;
-    trk_t       tracker;
-    set_t       set;
-    logic       hold;
-    way_t       way;
-    logic       victim;
-    line_addr_t victim_addr;
-  } hold_t;
 
   typedef struct packed {
     logic   valid;
@@ -155,64 +147,6 @@ Cfg.ways, Cfg.partitions
     pw_vec_t   pending;
     logic      wb_freed;
   } s2_t;
-
-  typedef struct packed {
-    logic      valid;
-    logic      init;
-    issue_t    op;
-    set_t      set;
-    trk_vec_t  victim_match;
-    way_mask_t held;
-    logic      wb_hit;
-    pw_vec_t   pending;
-    logic      wb_freed;
-    set_row_t  row;
-    way_mask_t hits;
-    way_mask_t corrected;
-    logic      map_corrected;
-  } s3_t;
-
-  typedef struct packed {
-    logic                valid;
-    logic                init;
-    logic                commit;
-    issue_t              op;
-    set_t                set;
-    logic                write;
-    way_mask_t           tag_we;
-    logic                repl_we;
-    logic                map_we;
-    set_row_t            row;
-    logic                da_req;
-    logic                da_we;
-    way_t                da_way;
-    logic                mem_read;
-    logic                snoop;
-    kls_pkg::snp_op_e    snoop_op;
-    line_addr_t          snoop_addr;
-    core_vec_t           snoop_targets;
-    logic                snoop_to_wb;
-    wb_idx_t             snoop_wb_idx;
-    report_t             report;
-    logic                data_rsp;
-    kls_pkg::core_data_e data_type;
-    logic                from_buffer;
-    poison_t             entry_poison;
-    logic                comp_rsp;
-    kls_pkg::core_rsp_e  comp_type;
-    logic                victim_wb;
-    wb_idx_t             victim_wb_idx;
-    poison_t             victim_poison;
-    hold_t               hold;
-    logic                event_valid;
-    logic                event_written;
-    logic                event_hit;
-    logic                event_alloc;
-    way_t                event_way;
-    logic                tag_error;
-    kls_pkg::err_e       tag_error_code;
-    way_t                tag_error_way;
-  } s4_t;
 
   typedef struct packed {
     logic                valid;
@@ -250,7 +184,6 @@ Cfg.ways, Cfg.partitions
   s5_t      s5_q;
   bypass_t  s5_bypass_q;
   bypass_t  w1_bypass_q;
-  hold_t    w1_hold_q;
   s1_t      s1_d;
   s2_t      s2_d;
   s3_t      s3_d;
@@ -339,442 +272,116 @@ Cfg.ways, Cfg.partitions
     return tag_match;
   endfunction
 
+  // Precompute what S3 would otherwise compare
+  // S3 takes the row of S4 when S4 writes its set. That row is the one S3 works on now, changed by
+  // its fill or initialization, so the tag is compared with it here as well.
+  tag_t                  s2_tag;
+  set_row_t              s2_bypassed;
+  tag_entry_t [Ways-1:0] s3_tags;
+  way_mask_t             s3_fatal;
+  way_mask_t             s2_hits_ahead;
+  way_mask_t             s2_held;
+  logic                  s2_s5_victim;
+  logic                  s2_w1_victim;
+
+  assign s2_tag = s2_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth];
+
   always_comb begin
-    set_row_t bypassed;
-    bypassed = s2_row_read;
+    s2_bypassed = s2_row_read;
     if (w1_bypass_q.write && w1_bypass_q.set == s2_q.set) begin
-      bypassed = w1_bypass_q.row;
+      s2_bypassed = w1_bypass_q.row;
     end
     if (s5_bypass_q.write && s5_bypass_q.set == s2_q.set) begin
-      bypassed = s5_bypass_q.row;
+      s2_bypassed = s5_bypass_q.row;
     end
     if (s4_q.valid && s4_q.write && s4_q.set == s2_q.set) begin
-      bypassed = s4_q.row;
+      s2_bypassed = s4_q.row;
     end
+  end
+
+  assign s3_tags = (s4_q.valid && s4_q.write && s3_q.same_set_ahead) ? s4_q.row.tags : s3_q.row.tags;
+  assign s3_fatal = (s4_q.valid && s4_q.write && s3_q.same_set_ahead) ? s4_q.row.fatal :
+      s3_q.row.fatal;
+
+  always_comb begin
+    s2_hits_ahead = tag_hits(s3_tags, s3_fatal, s2_tag);
+    if (s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill) begin
+      s2_hits_ahead[s3_q.op.way] = s3_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth] == s2_tag;
+    end
+    if (s3_q.valid && s3_q.init) begin
+      s2_hits_ahead = '0;
+    end
+  end
+
+  // Collect the ways and victims that S5 and the stage after will hold
+  always_comb begin
+    s2_held = s2_q.held;
+    if (s4_q.hold.valid && s4_q.hold.hold && s4_q.hold.set == s2_q.set) begin
+      s2_held[s4_q.hold.way] = 1'b1;
+    end
+    if (s5_q.hold.valid && s5_q.hold.hold && s5_q.hold.set == s2_q.set) begin
+      s2_held[s5_q.hold.way] = 1'b1;
+    end
+  end
+
+  assign s2_s5_victim = s4_q.hold.valid && s4_q.hold.victim &&
+      s4_q.hold.victim_addr == s2_q.op.addr;
+  assign s2_w1_victim = s5_q.hold.valid && s5_q.hold.victim &&
+      s5_q.hold.victim_addr == s2_q.op.addr;
+
+  always_comb begin
     s3_d = '0;
     s3_d.valid = s2_q.valid;
     s3_d.init = s2_q.init;
     s3_d.op = s2_q.op;
     s3_d.set = s2_q.set;
     s3_d.victim_match = s2_q.victim_match & ~retire_mask;
-    s3_d.held = s2_q.held;
+    s3_d.later_victim = s2_s5_victim || s2_w1_victim;
+    s3_d.later_owner = s2_s5_victim ? s4_q.hold.tracker : s5_q.hold.tracker;
+    s3_d.held = s2_held;
     s3_d.wb_hit = s2_q.wb_hit;
     s3_d.pending = s2_q.pending & ~pw_done_mask;
     s3_d.wb_freed = s2_q.wb_freed || wb_freed_i;
-    s3_d.row = bypassed;
-    s3_d.hits = tag_hits(bypassed.tags, bypassed.fatal,
-                         s2_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth]);
+    s3_d.row = s2_bypassed;
+    s3_d.hits = tag_hits(s2_bypassed.tags, s2_bypassed.fatal, s2_tag);
+    s3_d.same_set_ahead = s3_q.set == s2_q.set;
+    s3_d.hits_ahead = s2_hits_ahead;
+    s3_d.way_select = way_mask_t'(1) << s2_q.op.way;
     s3_d.corrected = s2_corrected;
     s3_d.map_corrected = s2_map_corrected && !s2_row_read.map_fatal;
   end
 
-  // S3: take the write of the operation one stage ahead
-  set_row_t   row;
-  way_mask_t  hits;
-  logic       hit;
-  way_t       hit_way;
-  line_addr_t line;
-  tag_t       line_tag;
-  logic       lookup;
-  logic       fill;
-  logic       complete;
-  way_t       entry_way;
-  tag_entry_t entry;
-
-  assign line = s3_q.op.addr;
-  assign line_tag = line[kls_pkg::line_addr_width(Cfg)-1:SetWidth];
-  assign lookup = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassLookup;
-  assign fill = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill;
-  assign complete = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassComplete;
-
-  always_comb begin
-    if (s4_q.valid && s4_q.write && s4_q.set == s3_q.set) begin
-      row  = s4_q.row;
-      hits = tag_hits(s4_q.row.tags, s4_q.row.fatal, line_tag);
-    end else begin
-      row  = s3_q.row;
-      hits = s3_q.hits;
-    end
-  end
-
-  // Find the hit way
-  always_comb begin
-    hit_way = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      if (hits[way]) begin
-        hit_way = way_t'(way);
-      end
-    end
-  end
-
-  assign hit = hits != '0;
-  assign entry_way = lookup ? hit_way : s3_q.op.way;
-  assign entry = row.tags[entry_way];
-
-  // Collect the ways held by trackers and by later stages
-  way_mask_t held;
-  way_mask_t blocked;
-
-  always_comb begin
-    held = s3_q.held;
-    if (s4_q.hold.valid && s4_q.hold.hold && s4_q.hold.set == s3_q.set) begin
-      held[s4_q.hold.way] = 1'b1;
-    end
-    if (s5_q.hold.valid && s5_q.hold.hold && s5_q.hold.set == s3_q.set) begin
-      held[s5_q.hold.way] = 1'b1;
-    end
-    if (w1_hold_q.valid && w1_hold_q.hold && w1_hold_q.set == s3_q.set) begin
-      held[w1_hold_q.way] = 1'b1;
-    end
-  end
-  assign blocked = held | row.fatal | row.deleted | {Ways{row.map_fatal}};
-
-  // Choose a victim in the requesting partition
-  logic                 victim_found;
-  way_t                 victim_way;
-  logic                 touch;
-  way_t                 touch_way;
-  repl_row_t            repl_next;
-  logic                 alloc_commit;
-  logic                 release_commit;
-  way_mask_t            line_valid;
-  part_t     [Ways-1:0] line_part;
-
-  always_comb begin
-    for (int unsigned way = 0; way < Ways; way++) begin
-      line_valid[way] = row.tags[way].valid;
-      line_part[way]  = row.tags[way].part;
-    end
-  end
-
-  kls_partition #(
-      .Cfg(Cfg)
-  ) u_partition (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .part_cfg_i     (part_cfg_i),
-      .req_part_i     (s3_q.op.part),
-      .line_valid_i   (line_valid),
-      .line_part_i    (line_part),
-      .blocked_i      (blocked),
-      .repl_i         (row.repl),
-      .victim_valid_o (victim_found),
-      .victim_way_o   (victim_way),
-      .touch_valid_i  (touch),
-      .touch_way_i    (touch_way),
-      .repl_o         (repl_next),
-      .alloc_valid_i  (alloc_commit),
-      .alloc_part_i   (s3_q.op.part),
-      .release_valid_i(release_commit),
-      .release_part_i (row.tags[victim_way].part),
-      .occupancy_o    (occupancy_o)
-  );
-
-
-  // Decide the directory action
-  logic                data_rsp;
-  kls_pkg::core_data_e data_type;
-  logic                data_from_buffer;
-  logic                comp_rsp;
-  kls_pkg::core_rsp_e  comp_type;
-  logic                compack;
-  logic                entry_write;
-  tag_entry_t          entry_next;
-  logic                write_data;
-  logic                snoop;
-  kls_pkg::snp_op_e    snoop_op;
-  core_vec_t           snoop_targets;
-  logic                alloc;
-  logic                pull;
-  core_vec_t           victim_targets;
-  logic                victim_wb;
-  tag_entry_t          victim_entry;
-
-  assign victim_entry = row.tags[victim_way];
-
-  kls_dir_decide #(
-      .Cfg    (Cfg),
-      .entry_t(tag_entry_t)
+  // S3: decide the pass
+  kls_tag_decide #(
+      .Cfg      (Cfg),
+      .s3_port_t(s3_t),
+      .s4_port_t(s4_t)
   ) u_decide (
-      .pass_i            (s3_q.op.pass),
-      .op_i              (s3_q.op.op),
-      .core_i            (s3_q.op.core),
-      .hit_i             (complete ? s3_q.op.hit : hit),
-      .entry_i           (entry),
-      .ack_data_i        (s3_q.op.ack_data),
-      .victim_i          (victim_entry),
-      .data_rsp_o        (data_rsp),
-      .data_type_o       (data_type),
-      .data_from_buffer_o(data_from_buffer),
-      .comp_rsp_o        (comp_rsp),
-      .comp_type_o       (comp_type),
-      .compack_o         (compack),
-      .entry_write_o     (entry_write),
-      .entry_o           (entry_next),
-      .write_data_o      (write_data),
-      .pull_o            (pull),
-      .snoop_o           (snoop),
-      .snoop_op_o        (snoop_op),
-      .snoop_targets_o   (snoop_targets),
-      .alloc_o           (alloc),
-      .victim_targets_o  (victim_targets),
-      .victim_wb_o       (victim_wb)
-  );
-
-  // Resources the pass needs
-  logic allocate;
-  logic no_alloc;
-  logic victim_valid;
-  logic victim_snoop;
-  logic need_wb_evict;
-  logic need_wb_other;
-  logic need_snoop;
-  logic unique_op;
-
-  assign unique_op = s3_q.op.op == kls_pkg::ReqReadUnique || s3_q.op.op == kls_pkg::ReqCleanUnique;
-  assign allocate = lookup && alloc && victim_found;
-  assign no_alloc = lookup && alloc && !victim_found;
-  assign victim_valid = allocate && victim_entry.valid;
-  assign victim_snoop = victim_valid && victim_targets != '0;
-  assign need_wb_evict = victim_valid && victim_wb;
-  assign need_wb_other = no_alloc && unique_op;
-  assign need_snoop = (lookup && snoop) || victim_snoop;
-
-  // Check hazards and resources
-  kls_core_pkg::outcome_e outcome;
-  kls_core_pkg::sleep_e   sleep;
-  trk_t                   hazard_owner;
-  pw_idx_t                pending_idx;
-
-  kls_tag_hazard #(
-      .Cfg(Cfg)
-  ) u_hazard (
-      .lookup_i(lookup),
-      .fill_i(fill),
-      .line_i(line),
-      .victim_match_i(s3_q.victim_match & ~retire_mask),
-      .stage_victim_i({
-        w1_hold_q.valid && w1_hold_q.victim,
-        s5_q.hold.valid && s5_q.hold.victim,
-        s4_q.hold.valid && s4_q.hold.victim
-      }),
-      .stage_victim_addr_i({w1_hold_q.victim_addr, s5_q.hold.victim_addr, s4_q.hold.victim_addr}),
-      .stage_tracker_i({w1_hold_q.tracker, s5_q.hold.tracker, s4_q.hold.tracker}),
-      .pending_i(s3_q.pending & ~pw_done_mask),
-      .wb_hit_i(s3_q.wb_hit),
-      .wb_freed_i(s3_q.wb_freed || wb_freed_i),
-      .data_rsp_i(data_rsp),
-      .comp_rsp_i(comp_rsp),
-      .need_snoop_i(need_snoop),
-      .need_wb_evict_i(need_wb_evict),
-      .need_wb_other_i(need_wb_other),
-      .data_avail_i(data_avail_i),
-      .rsp_avail_i(rsp_avail_i),
-      .snp_avail_i(snp_avail_i),
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .part_cfg_i      (part_cfg_i),
+      .occupancy_o     (occupancy_o),
+      .s3_i            (s3_q),
+      .s4_i            (s4_q),
+      .s4_o            (s4_d),
+      .retire_mask_i   (retire_mask),
+      .pw_done_mask_i  (pw_done_mask),
+      .wb_freed_i      (wb_freed_i),
+      .lb_pipe_poison_i(lb_pipe_poison_i),
+      .data_avail_i    (data_avail_i),
+      .rsp_avail_i     (rsp_avail_i),
+      .snp_avail_i     (snp_avail_i),
       .wb_avail_evict_i(wb_avail_evict_i),
       .wb_avail_other_i(wb_avail_other_i),
-      .outcome_o(outcome),
-      .sleep_o(sleep),
-      .owner_o(hazard_owner),
-      .pending_idx_o(pending_idx)
+      .data_reserve_o  (data_reserve_o),
+      .rsp_reserve_o   (rsp_reserve_o),
+      .wb_alloc_valid_o(wb_alloc_valid_o),
+      .wb_alloc_evict_o(wb_alloc_evict_o),
+      .wb_alloc_addr_o (wb_alloc_addr_o),
+      .wb_alloc_idx_i  (wb_alloc_idx_i)
   );
 
-  logic commit;
-  logic commit_lookup;
-  logic read_op;
-
-  assign commit = s3_q.valid && !s3_q.init && outcome == kls_core_pkg::OutCommit;
-  assign commit_lookup = commit && lookup;
-  assign read_op = s3_q.op.op == kls_pkg::ReqReadShared || unique_op;
-
-  // Reserve slots and entries for S4 and S5
-  assign data_reserve_o = commit && !fill && data_rsp;
-  assign rsp_reserve_o = commit && !fill && comp_rsp;
-  assign wb_alloc_valid_o = commit_lookup && (need_wb_evict || need_wb_other);
-  assign wb_alloc_evict_o = need_wb_evict;
-  assign wb_alloc_addr_o = need_wb_evict ? {victim_entry.tag, s3_q.set} : line;
-
-  // Update replacement and occupancy
-  assign touch = commit_lookup && read_op && (hit || allocate);
-  assign touch_way = hit ? hit_way : victim_way;
-  assign alloc_commit = commit_lookup && allocate;
-  assign release_commit = commit_lookup && victim_valid;
-
-  // Build the new row and the S4 work
   assign lb_pipe_trk_o = s3_q.op.tracker;
-
-  always_comb begin
-    tag_entry_t filled;
-    way_mask_t  way_bit;
-
-    s4_d = '0;
-    s4_d.valid = s3_q.valid;
-    s4_d.init = s3_q.init;
-    s4_d.commit = commit;
-    s4_d.op = s3_q.op;
-    s4_d.set = s3_q.set;
-    s4_d.row = row;
-
-    // Write back corrected entries on every pass
-    s4_d.tag_we = s3_q.corrected & ~row.fatal;
-    s4_d.map_we = s3_q.map_corrected;
-
-    if (s3_q.valid && s3_q.init) begin
-      s4_d.row = '0;
-      s4_d.tag_we = '1;
-      s4_d.repl_we = 1'b1;
-      s4_d.map_we = 1'b1;
-    end
-
-    // Fill the allocated way from the line buffer
-    filled = '0;
-    filled.valid = 1'b1;
-    filled.poison = lb_pipe_poison_i;
-    filled.part = s3_q.op.part;
-    filled.tag = line_tag;
-    filled.dir_mode = kls_pkg::DirOwner;
-    filled.dir = dir_payload_t'(s3_q.op.core);
-
-    way_bit = way_mask_t'(1) << entry_way;
-
-    if (commit && fill) begin
-      s4_d.row.tags[entry_way]  = filled;
-      s4_d.row.fatal[entry_way] = 1'b0;
-      s4_d.tag_we |= way_bit;
-      s4_d.da_req = 1'b1;
-      s4_d.da_we = 1'b1;
-      s4_d.da_way = entry_way;
-      s4_d.event_valid = 1'b1;
-      s4_d.event_written = 1'b1;
-      s4_d.event_alloc = 1'b1;
-      s4_d.event_way = entry_way;
-    end
-
-    if (commit && !fill && entry_write) begin
-      s4_d.row.tags[entry_way] = entry_next;
-      if (write_data) begin
-        s4_d.row.tags[entry_way].poison = lb_pipe_poison_i;
-      end
-      s4_d.tag_we |= way_bit;
-      s4_d.event_valid = 1'b1;
-      s4_d.event_written = 1'b1;
-      s4_d.event_hit = lookup ? hit : s3_q.op.hit;
-      s4_d.event_way = entry_way;
-    end
-
-    if (touch) begin
-      s4_d.row.repl = repl_next;
-      s4_d.repl_we  = 1'b1;
-    end
-
-    s4_d.write = s4_d.tag_we != '0 || s4_d.repl_we || s4_d.map_we;
-
-    // Data array access
-    if (commit && !fill) begin
-      if (write_data) begin
-        s4_d.da_req = 1'b1;
-        s4_d.da_we  = 1'b1;
-        s4_d.da_way = entry_way;
-      end else if (data_rsp) begin
-        s4_d.da_req = 1'b1;
-        s4_d.da_way = entry_way;
-      end else if (need_wb_evict) begin
-        s4_d.da_req = 1'b1;
-        s4_d.da_way = victim_way;
-      end
-    end
-
-    // Memory read and snoops
-    s4_d.mem_read = commit_lookup && alloc;
-    if (commit_lookup && snoop) begin
-      s4_d.snoop = 1'b1;
-      s4_d.snoop_op = snoop_op;
-      s4_d.snoop_addr = line;
-      s4_d.snoop_targets = snoop_targets;
-    end else if (commit_lookup && victim_snoop) begin
-      s4_d.snoop = 1'b1;
-      s4_d.snoop_op = kls_pkg::SnpInvalidate;
-      s4_d.snoop_addr = {victim_entry.tag, s3_q.set};
-      s4_d.snoop_targets = victim_targets;
-      s4_d.snoop_to_wb = need_wb_evict;
-      s4_d.snoop_wb_idx = wb_alloc_idx_i;
-    end
-
-    // S5 work
-    s4_d.data_rsp = commit && !fill && data_rsp;
-    s4_d.data_type = data_type;
-    s4_d.from_buffer = data_from_buffer;
-    s4_d.entry_poison = entry.poison;
-    s4_d.comp_rsp = commit && !fill && comp_rsp;
-    s4_d.comp_type = comp_type;
-    s4_d.victim_wb = commit_lookup && need_wb_evict;
-    s4_d.victim_wb_idx = wb_alloc_idx_i;
-    s4_d.victim_poison = victim_entry.poison;
-
-    // Ways and victims this pass holds
-    s4_d.hold.valid = commit_lookup;
-    s4_d.hold.tracker = s3_q.op.tracker;
-    s4_d.hold.set = s3_q.set;
-    s4_d.hold.hold = hit || allocate;
-    s4_d.hold.way = hit ? hit_way : victim_way;
-    s4_d.hold.victim = victim_valid;
-    s4_d.hold.victim_addr = {victim_entry.tag, s3_q.set};
-
-    // Tracker report
-    s4_d.report.tracker = s3_q.op.tracker;
-    s4_d.report.pass = s3_q.op.pass;
-    s4_d.report.outcome = outcome;
-    s4_d.report.sleep = sleep;
-    s4_d.report.sleep_tracker = hazard_owner;
-    s4_d.report.sleep_pending = pending_idx;
-    s4_d.report.way = hit ? hit_way : victim_way;
-    s4_d.report.hit = lookup && hit;
-    s4_d.report.hold = lookup && (hit || allocate);
-    s4_d.report.pull = lookup && pull;
-    s4_d.report.victim = victim_valid;
-    s4_d.report.victim_tag = victim_entry.tag;
-    s4_d.report.victim_dirty = victim_entry.dirty;
-    s4_d.report.victim_wb = need_wb_evict;
-    s4_d.report.victim_wb_idx = wb_alloc_idx_i;
-    s4_d.report.snoop = (lookup && snoop) || victim_snoop;
-    s4_d.report.snoop_victim = victim_snoop;
-    s4_d.report.mem_read = lookup && alloc;
-    s4_d.report.fill = allocate;
-    s4_d.report.compack = compack || (lookup && alloc);
-    s4_d.report.miss_send = lookup && alloc;
-    s4_d.report.miss_resp = (s3_q.op.op == kls_pkg::ReqReadShared) ?
-        (allocate ? kls_pkg::DataExclusive : kls_pkg::DataShared) : kls_pkg::DataUnique;
-    s4_d.report.no_alloc = no_alloc;
-    s4_d.report.other_wb = need_wb_other;
-    s4_d.report.other_wb_idx = wb_alloc_idx_i;
-
-    // Tag and map errors of this pass
-    if (s3_q.valid && !s3_q.init) begin
-      for (int unsigned way = 0; way < Ways; way++) begin
-        if (s3_q.corrected[way] && !s4_d.tag_error) begin
-          s4_d.tag_error = 1'b1;
-          s4_d.tag_error_code = kls_pkg::ErrTagCorrected;
-          s4_d.tag_error_way = way_t'(way);
-        end
-      end
-      for (int unsigned way = 0; way < Ways; way++) begin
-        if (s3_q.row.fatal[way]) begin
-          s4_d.tag_error = 1'b1;
-          s4_d.tag_error_code = kls_pkg::ErrTagFatal;
-          s4_d.tag_error_way = way_t'(way);
-        end
-      end
-      if (s3_q.row.map_fatal) begin
-        s4_d.tag_error = 1'b1;
-        s4_d.tag_error_code = kls_pkg::ErrMapFatal;
-        s4_d.tag_error_way = '0;
-      end else if (s3_q.map_corrected && !s4_d.tag_error) begin
-        s4_d.tag_error = 1'b1;
-        s4_d.tag_error_code = kls_pkg::ErrMapCorrected;
-        s4_d.tag_error_way = '0;
-      end
-    end
-  end
 
   // S4: write the arrays, access the data array, send reads and snoops
   assign da_req_o = s4_q.valid && s4_q.da_req;
@@ -893,7 +500,6 @@ Cfg.ways, Cfg.partitions
       s5_q <= '0;
       s5_bypass_q <= '0;
       w1_bypass_q <= '0;
-      w1_hold_q <= '0;
     end else begin
       s1_q <= s1_d;
       s2_q <= s2_d;
@@ -902,7 +508,6 @@ Cfg.ways, Cfg.partitions
       s5_q <= s5_d;
       s5_bypass_q <= '{write: s4_q.valid && s4_q.write, set: s4_q.set, row: s4_q.row};
       w1_bypass_q <= s5_bypass_q;
-      w1_hold_q <= s5_q.hold;
     end
   end
 
@@ -920,41 +525,9 @@ Cfg.ways, Cfg.partitions
   assign unused_inputs = ^{cmp_wb_idx_i, wb_rd_data_i, wb_rd_poison_i, written.poison};
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hits) || !s3_q.valid)
-  else $error("kls_tag_pipe: line %h hits more than one way", line);
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       init_valid_i |-> !issue_valid_i || !issue_ready_o)
   else $error("kls_tag_pipe: init and a pass in S0 together");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_commit |-> !blocked[victim_way] && !held[victim_way])
-  else $error("kls_tag_pipe: victim way %0d is held or deleted", victim_way);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_commit |-> !row.deleted[victim_way] && !row.map_fatal)
-  else $error("kls_tag_pipe: deleted way %0d allocated", victim_way);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup || complete |-> !(data_rsp && comp_rsp))
-  else $error("kls_tag_pipe: data and dataless response for one pass");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup && snoop |-> !data_rsp && !comp_rsp && snoop_targets != '0 &&
-      !snoop_targets[s3_q.op.core])
-  else $error("kls_tag_pipe: snoop of line %h with a response or a bad target", line);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lookup && hit) || (complete && s3_q.op.hit) |-> entry.dir_mode != kls_pkg::DirPool)
-  else $error("kls_tag_pipe: pool mode found before the pool exists");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      complete && s3_q.op.hit |-> hits[entry_way])
-  else $error("kls_tag_pipe: completion pass misses its line %h", line);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      complete && s3_q.op.op != kls_pkg::ReqWriteBack |-> s3_q.op.hit)
-  else $error("kls_tag_pipe: read completion of line %h without a hit", line);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_o |-> event_o.line_valid && !(event_o.hit && event_o.alloc))
@@ -962,16 +535,6 @@ Cfg.ways, Cfg.partitions
     $error(
         "kls_tag_pipe: commit record of way %0d with no line or both hit and alloc", event_o.way
     );
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_reserve_o |-> data_avail_i)
-  else $error("kls_tag_pipe: hit data slot reserved while none is free");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_reserve_o |-> rsp_avail_i)
-  else $error("kls_tag_pipe: response slot reserved while none is free");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wb_alloc_valid_o |-> (wb_alloc_evict_o ? wb_avail_evict_i : wb_avail_other_i))
-  else $error("kls_tag_pipe: writeback entry reserved while none is free");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) da_req_o |-> !$isunknown(
       {da_we_o, da_row_o}
@@ -987,13 +550,25 @@ Cfg.ways, Cfg.partitions
       snp_send_valid_o |-> snp_send_targets_o != '0)
   else $error("kls_tag_pipe: snoop without targets");
 
+  // Check the S2 precomputation against the stages it stands for
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_q.valid && !s3_q.init |->
-      (outcome == kls_core_pkg::OutSleep) == (sleep != kls_core_pkg::SlpNone))
-  else $error("kls_tag_pipe: sleep kind %0d with outcome %0d", sleep, outcome);
+      s3_q.valid && s4_q.valid && s4_q.write && s3_q.same_set_ahead |->
+      s3_q.hits_ahead == tag_hits(
+      s4_q.row.tags, s4_q.row.fatal, s3_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth]
+  ))
+  else $error("kls_tag_pipe: S2 hits on the row of S4 disagree with S4's row");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill |-> outcome == kls_core_pkg::OutCommit)
-  else $error("kls_tag_pipe: fill pass of tracker %0d did not commit", s3_q.op.tracker);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_q.valid && !s3_q.init |-> s3_q.later_victim ==
+      ((s5_q.hold.valid && s5_q.hold.victim && s5_q.hold.victim_addr == s3_q.op.addr) ||
+       ($past(
+      s5_q.hold.valid
+  ) && $past(
+      s5_q.hold.victim
+  ) && $past(
+      s5_q.hold.victim_addr
+  ) == s3_q.op.addr)))
+  else $error("kls_tag_pipe: S2 victim compare disagrees with S5 and the stage after");
 `endif
 
 endmodule

@@ -1,0 +1,535 @@
+// Tag pipeline S3 decision
+`include "kls_types.svh"
+`include "kls_core_types.svh"
+`include "kls_tag_types.svh"
+
+module kls_tag_decide #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter type s3_port_t = logic,
+    parameter type s4_port_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration
+    input logic [kls_core_pkg::part_cfg_width(
+Cfg.ways, Cfg.partitions
+)-1:0] part_cfg_i[Cfg.partitions],
+    output logic [Cfg.partitions-1:0][15:0] occupancy_o,
+
+    // Operation in S3, the one in S4, and the row S3 works on
+    input  s3_port_t s3_i,
+    input  s4_port_t s4_i,
+    output s4_port_t s4_o,
+
+    // Changes since S2
+    input logic [         Cfg.trackers-1:0] retire_mask_i,
+    input logic [   Cfg.pending_writes-1:0] pw_done_mask_i,
+    input logic                             wb_freed_i,
+    input logic [kls_pkg::BeatsPerLine-1:0] lb_pipe_poison_i,
+
+    // Resources
+    input  logic                                           data_avail_i,
+    input  logic                                           rsp_avail_i,
+    input  logic                                           snp_avail_i,
+    input  logic                                           wb_avail_evict_i,
+    input  logic                                           wb_avail_other_i,
+    output logic                                           data_reserve_o,
+    output logic                                           rsp_reserve_o,
+    output logic                                           wb_alloc_valid_o,
+    output logic                                           wb_alloc_evict_o,
+    output logic [      kls_pkg::line_addr_width(Cfg)-1:0] wb_alloc_addr_o,
+    input  logic [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_alloc_idx_i
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+  `KLS_CORE_TYPES(Cfg)
+  `KLS_TAG_STAGE_TYPES(Cfg)
+
+  localparam int unsigned Ways = Cfg.ways;
+  localparam int unsigned SetWidth = kls_pkg::set_width(Cfg);
+
+  s3_t s3_q;
+  s4_t s4_q;
+  s4_t s4_d;
+
+  assign s3_q = s3_t'(s3_i);
+  assign s4_q = s4_t'(s4_i);
+  assign s4_o = s4_port_t'(s4_d);
+
+  // Take the write of the operation one stage ahead
+  // S2 compared the tag with both rows and the sets of both stages, so only muxes remain here.
+  logic       ahead;
+  set_row_t   row;
+  way_mask_t  hits;
+  logic       hit;
+  way_t       hit_way;
+  line_addr_t line;
+  tag_t       line_tag;
+  logic       lookup;
+  logic       fill;
+  logic       complete;
+  way_mask_t  entry_select;
+  way_t       entry_way;
+  tag_entry_t entry;
+
+  assign line = s3_q.op.addr;
+  assign line_tag = line[kls_pkg::line_addr_width(Cfg)-1:SetWidth];
+  assign lookup = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassLookup;
+  assign fill = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill;
+  assign complete = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassComplete;
+
+  assign ahead = s4_q.valid && s4_q.write && s3_q.same_set_ahead;
+  assign row = ahead ? s4_q.row : s3_q.row;
+  assign hits = ahead ? s3_q.hits_ahead : s3_q.hits;
+
+  // Find the hit way
+  always_comb begin
+    hit_way = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      if (hits[way]) begin
+        hit_way = way_t'(way);
+      end
+    end
+  end
+
+  assign hit = hits != '0;
+  assign entry_way = lookup ? hit_way : s3_q.op.way;
+  assign entry_select = lookup ? hits : s3_q.way_select;
+
+  always_comb begin
+    entry = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      entry |= row.tags[way] & {$bits(tag_entry_t) {entry_select[way]}};
+    end
+  end
+
+  // Add the way held by the operation in S4
+  way_mask_t held;
+  way_mask_t blocked;
+
+  always_comb begin
+    held = s3_q.held;
+    if (s4_q.hold.valid && s4_q.hold.hold && s3_q.same_set_ahead) begin
+      held[s4_q.hold.way] = 1'b1;
+    end
+  end
+  assign blocked = held | row.fatal | row.deleted | {Ways{row.map_fatal}};
+
+  // Choose a victim in the requesting partition
+  logic                  victim_found;
+  way_t                  victim_way;
+  way_mask_t             victim_select;
+  tag_entry_t            victim_entry;
+  logic                  touch;
+  way_t                  touch_way;
+  repl_row_t             repl_next;
+  logic                  alloc_commit;
+  logic                  release_commit;
+  way_mask_t             line_valid;
+  part_t      [Ways-1:0] line_part;
+
+  always_comb begin
+    for (int unsigned way = 0; way < Ways; way++) begin
+      line_valid[way] = row.tags[way].valid;
+      line_part[way]  = row.tags[way].part;
+    end
+  end
+
+  kls_partition #(
+      .Cfg(Cfg)
+  ) u_partition (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .part_cfg_i     (part_cfg_i),
+      .req_part_i     (s3_q.op.part),
+      .line_valid_i   (line_valid),
+      .line_part_i    (line_part),
+      .blocked_i      (blocked),
+      .repl_i         (row.repl),
+      .victim_valid_o (victim_found),
+      .victim_way_o   (victim_way),
+      .victim_onehot_o(victim_select),
+      .touch_valid_i  (touch),
+      .touch_way_i    (touch_way),
+      .repl_o         (repl_next),
+      .alloc_valid_i  (alloc_commit),
+      .alloc_part_i   (s3_q.op.part),
+      .release_valid_i(release_commit),
+      .release_part_i (victim_entry.part),
+      .occupancy_o    (occupancy_o)
+  );
+
+  // Decide the directory action
+  logic                data_rsp;
+  kls_pkg::core_data_e data_type;
+  logic                data_from_buffer;
+  logic                comp_rsp;
+  kls_pkg::core_rsp_e  comp_type;
+  logic                compack;
+  logic                entry_write;
+  tag_entry_t          entry_next;
+  logic                write_data;
+  logic                snoop;
+  kls_pkg::snp_op_e    snoop_op;
+  core_vec_t           snoop_targets;
+  logic                alloc;
+  logic                pull;
+  core_vec_t           victim_targets;
+  logic                victim_held;
+  logic                victim_wb;
+
+  always_comb begin
+    victim_entry = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      victim_entry |= row.tags[way] & {$bits(tag_entry_t) {victim_select[way]}};
+    end
+  end
+
+  kls_dir_decide #(
+      .Cfg    (Cfg),
+      .entry_t(tag_entry_t)
+  ) u_decide (
+      .pass_i            (s3_q.op.pass),
+      .op_i              (s3_q.op.op),
+      .core_i            (s3_q.op.core),
+      .hit_i             (complete ? s3_q.op.hit : hit),
+      .entry_i           (entry),
+      .ack_data_i        (s3_q.op.ack_data),
+      .lines_i           (row.tags),
+      .victim_select_i   (victim_select),
+      .data_rsp_o        (data_rsp),
+      .data_type_o       (data_type),
+      .data_from_buffer_o(data_from_buffer),
+      .comp_rsp_o        (comp_rsp),
+      .comp_type_o       (comp_type),
+      .compack_o         (compack),
+      .entry_write_o     (entry_write),
+      .entry_o           (entry_next),
+      .write_data_o      (write_data),
+      .pull_o            (pull),
+      .snoop_o           (snoop),
+      .snoop_op_o        (snoop_op),
+      .snoop_targets_o   (snoop_targets),
+      .alloc_o           (alloc),
+      .victim_targets_o  (victim_targets),
+      .victim_held_o     (victim_held),
+      .victim_wb_o       (victim_wb)
+  );
+
+  // Resources the pass needs
+  logic allocate;
+  logic no_alloc;
+  logic victim_valid;
+  logic victim_snoop;
+  logic need_wb_evict;
+  logic need_wb_other;
+  logic need_snoop;
+  logic unique_op;
+
+  assign unique_op = s3_q.op.op == kls_pkg::ReqReadUnique || s3_q.op.op == kls_pkg::ReqCleanUnique;
+  assign allocate = lookup && alloc && victim_found;
+  assign no_alloc = lookup && alloc && !victim_found;
+  assign victim_valid = allocate && victim_entry.valid;
+  assign victim_snoop = victim_valid && victim_held;
+  assign need_wb_evict = victim_valid && victim_wb;
+  assign need_wb_other = no_alloc && unique_op;
+  assign need_snoop = (lookup && snoop) || victim_snoop;
+
+  // Check hazards and resources
+  kls_core_pkg::outcome_e outcome;
+  kls_core_pkg::sleep_e   sleep;
+  trk_t                   hazard_owner;
+  pw_idx_t                pending_idx;
+
+  kls_tag_hazard #(
+      .Cfg(Cfg)
+  ) u_hazard (
+      .lookup_i(lookup),
+      .fill_i(fill),
+      .line_i(line),
+      .victim_match_i(s3_q.victim_match & ~retire_mask_i),
+      .later_victim_i(s3_q.later_victim),
+      .later_owner_i(s3_q.later_owner),
+      .ahead_victim_i(s4_q.hold.valid && s4_q.hold.victim),
+      .ahead_victim_addr_i(s4_q.hold.victim_addr),
+      .ahead_tracker_i(s4_q.hold.tracker),
+      .pending_i(s3_q.pending & ~pw_done_mask_i),
+      .wb_hit_i(s3_q.wb_hit),
+      .wb_freed_i(s3_q.wb_freed || wb_freed_i),
+      .data_rsp_i(data_rsp),
+      .comp_rsp_i(comp_rsp),
+      .need_snoop_i(need_snoop),
+      .need_wb_evict_i(need_wb_evict),
+      .need_wb_other_i(need_wb_other),
+      .data_avail_i(data_avail_i),
+      .rsp_avail_i(rsp_avail_i),
+      .snp_avail_i(snp_avail_i),
+      .wb_avail_evict_i(wb_avail_evict_i),
+      .wb_avail_other_i(wb_avail_other_i),
+      .outcome_o(outcome),
+      .sleep_o(sleep),
+      .owner_o(hazard_owner),
+      .pending_idx_o(pending_idx)
+  );
+
+  logic commit;
+  logic commit_lookup;
+  logic read_op;
+
+  assign commit = s3_q.valid && !s3_q.init && outcome == kls_core_pkg::OutCommit;
+  assign commit_lookup = commit && lookup;
+  assign read_op = s3_q.op.op == kls_pkg::ReqReadShared || unique_op;
+
+  // Reserve slots and entries for S4 and S5
+  assign data_reserve_o = commit && !fill && data_rsp;
+  assign rsp_reserve_o = commit && !fill && comp_rsp;
+  assign wb_alloc_valid_o = commit_lookup && (need_wb_evict || need_wb_other);
+  assign wb_alloc_evict_o = need_wb_evict;
+  assign wb_alloc_addr_o = need_wb_evict ? {victim_entry.tag, s3_q.set} : line;
+
+  // Update replacement and occupancy
+  assign touch = commit_lookup && read_op && (hit || allocate);
+  assign touch_way = hit ? hit_way : victim_way;
+  assign alloc_commit = commit_lookup && allocate;
+  assign release_commit = commit_lookup && victim_valid;
+
+  // Build the new row and the S4 work
+  always_comb begin
+    tag_entry_t filled;
+    way_mask_t  way_bit;
+
+    s4_d = '0;
+    s4_d.valid = s3_q.valid;
+    s4_d.init = s3_q.init;
+    s4_d.commit = commit;
+    s4_d.op = s3_q.op;
+    s4_d.set = s3_q.set;
+    s4_d.row = row;
+
+    // Write back corrected entries on every pass
+    s4_d.tag_we = s3_q.corrected & ~row.fatal;
+    s4_d.map_we = s3_q.map_corrected;
+
+    if (s3_q.valid && s3_q.init) begin
+      s4_d.row = '0;
+      s4_d.tag_we = '1;
+      s4_d.repl_we = 1'b1;
+      s4_d.map_we = 1'b1;
+    end
+
+    // Fill the allocated way from the line buffer
+    filled = '0;
+    filled.valid = 1'b1;
+    filled.poison = lb_pipe_poison_i;
+    filled.part = s3_q.op.part;
+    filled.tag = line_tag;
+    filled.dir_mode = kls_pkg::DirOwner;
+    filled.dir = dir_payload_t'(s3_q.op.core);
+
+    way_bit = way_mask_t'(1) << entry_way;
+
+    if (commit && fill) begin
+      s4_d.row.tags[entry_way]  = filled;
+      s4_d.row.fatal[entry_way] = 1'b0;
+      s4_d.tag_we |= way_bit;
+      s4_d.da_req = 1'b1;
+      s4_d.da_we = 1'b1;
+      s4_d.da_way = entry_way;
+      s4_d.event_valid = 1'b1;
+      s4_d.event_written = 1'b1;
+      s4_d.event_alloc = 1'b1;
+      s4_d.event_way = entry_way;
+    end
+
+    if (commit && !fill && entry_write) begin
+      s4_d.row.tags[entry_way] = entry_next;
+      if (write_data) begin
+        s4_d.row.tags[entry_way].poison = lb_pipe_poison_i;
+      end
+      s4_d.tag_we |= way_bit;
+      s4_d.event_valid = 1'b1;
+      s4_d.event_written = 1'b1;
+      s4_d.event_hit = lookup ? hit : s3_q.op.hit;
+      s4_d.event_way = entry_way;
+    end
+
+    if (touch) begin
+      s4_d.row.repl = repl_next;
+      s4_d.repl_we  = 1'b1;
+    end
+
+    s4_d.write = s4_d.tag_we != '0 || s4_d.repl_we || s4_d.map_we;
+
+    // Data array access
+    if (commit && !fill) begin
+      if (write_data) begin
+        s4_d.da_req = 1'b1;
+        s4_d.da_we  = 1'b1;
+        s4_d.da_way = entry_way;
+      end else if (data_rsp) begin
+        s4_d.da_req = 1'b1;
+        s4_d.da_way = entry_way;
+      end else if (need_wb_evict) begin
+        s4_d.da_req = 1'b1;
+        s4_d.da_way = victim_way;
+      end
+    end
+
+    // Memory read and snoops
+    s4_d.mem_read = commit_lookup && alloc;
+    if (commit_lookup && snoop) begin
+      s4_d.snoop = 1'b1;
+      s4_d.snoop_op = snoop_op;
+      s4_d.snoop_addr = line;
+      s4_d.snoop_targets = snoop_targets;
+    end else if (commit_lookup && victim_snoop) begin
+      s4_d.snoop = 1'b1;
+      s4_d.snoop_op = kls_pkg::SnpInvalidate;
+      s4_d.snoop_addr = {victim_entry.tag, s3_q.set};
+      s4_d.snoop_targets = victim_targets;
+      s4_d.snoop_to_wb = need_wb_evict;
+      s4_d.snoop_wb_idx = wb_alloc_idx_i;
+    end
+
+    // S5 work
+    s4_d.data_rsp = commit && !fill && data_rsp;
+    s4_d.data_type = data_type;
+    s4_d.from_buffer = data_from_buffer;
+    s4_d.entry_poison = entry.poison;
+    s4_d.comp_rsp = commit && !fill && comp_rsp;
+    s4_d.comp_type = comp_type;
+    s4_d.victim_wb = commit_lookup && need_wb_evict;
+    s4_d.victim_wb_idx = wb_alloc_idx_i;
+    s4_d.victim_poison = victim_entry.poison;
+
+    // Ways and victims this pass holds
+    s4_d.hold.valid = commit_lookup;
+    s4_d.hold.tracker = s3_q.op.tracker;
+    s4_d.hold.set = s3_q.set;
+    s4_d.hold.hold = hit || allocate;
+    s4_d.hold.way = hit ? hit_way : victim_way;
+    s4_d.hold.victim = victim_valid;
+    s4_d.hold.victim_addr = {victim_entry.tag, s3_q.set};
+
+    // Tracker report
+    s4_d.report.tracker = s3_q.op.tracker;
+    s4_d.report.pass = s3_q.op.pass;
+    s4_d.report.outcome = outcome;
+    s4_d.report.sleep = sleep;
+    s4_d.report.sleep_tracker = hazard_owner;
+    s4_d.report.sleep_pending = pending_idx;
+    s4_d.report.way = hit ? hit_way : victim_way;
+    s4_d.report.hit = lookup && hit;
+    s4_d.report.hold = lookup && (hit || allocate);
+    s4_d.report.pull = lookup && pull;
+    s4_d.report.victim = victim_valid;
+    s4_d.report.victim_tag = victim_entry.tag;
+    s4_d.report.victim_dirty = victim_entry.dirty;
+    s4_d.report.victim_wb = need_wb_evict;
+    s4_d.report.victim_wb_idx = wb_alloc_idx_i;
+    s4_d.report.snoop = (lookup && snoop) || victim_snoop;
+    s4_d.report.snoop_victim = victim_snoop;
+    s4_d.report.mem_read = lookup && alloc;
+    s4_d.report.fill = allocate;
+    s4_d.report.compack = compack || (lookup && alloc);
+    s4_d.report.miss_send = lookup && alloc;
+    s4_d.report.miss_resp = (s3_q.op.op == kls_pkg::ReqReadShared) ?
+        (allocate ? kls_pkg::DataExclusive : kls_pkg::DataShared) : kls_pkg::DataUnique;
+    s4_d.report.no_alloc = no_alloc;
+    s4_d.report.other_wb = need_wb_other;
+    s4_d.report.other_wb_idx = wb_alloc_idx_i;
+
+    // Tag and map errors of this pass
+    if (s3_q.valid && !s3_q.init) begin
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (s3_q.corrected[way] && !s4_d.tag_error) begin
+          s4_d.tag_error = 1'b1;
+          s4_d.tag_error_code = kls_pkg::ErrTagCorrected;
+          s4_d.tag_error_way = way_t'(way);
+        end
+      end
+      for (int unsigned way = 0; way < Ways; way++) begin
+        if (s3_q.row.fatal[way]) begin
+          s4_d.tag_error = 1'b1;
+          s4_d.tag_error_code = kls_pkg::ErrTagFatal;
+          s4_d.tag_error_way = way_t'(way);
+        end
+      end
+      if (s3_q.row.map_fatal) begin
+        s4_d.tag_error = 1'b1;
+        s4_d.tag_error_code = kls_pkg::ErrMapFatal;
+        s4_d.tag_error_way = '0;
+      end else if (s3_q.map_corrected && !s4_d.tag_error) begin
+        s4_d.tag_error = 1'b1;
+        s4_d.tag_error_code = kls_pkg::ErrMapCorrected;
+        s4_d.tag_error_way = '0;
+      end
+    end
+  end
+
+  // Only the row, the hold and the write flag of S4 are read
+  logic unused_ahead;
+  assign unused_ahead = ^s4_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hits) || !s3_q.valid)
+  else $error("kls_tag_decide: line %h hits more than one way", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_q.valid && !s3_q.init && !lookup |-> entry_select == way_mask_t'(1) << s3_q.op.way)
+  else $error("kls_tag_decide: way selection %b does not match way %0d", entry_select, s3_q.op.way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_q.valid && !s3_q.init |-> victim_entry == row.tags[victim_way])
+  else $error("kls_tag_decide: victim entry is not the entry of way %0d", victim_way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_commit |-> !blocked[victim_way] && !held[victim_way])
+  else $error("kls_tag_decide: victim way %0d is held or deleted", victim_way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_commit |-> !row.deleted[victim_way] && !row.map_fatal)
+  else $error("kls_tag_decide: deleted way %0d allocated", victim_way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup || complete |-> !(data_rsp && comp_rsp))
+  else $error("kls_tag_decide: data and dataless response for one pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup && snoop |-> !data_rsp && !comp_rsp && snoop_targets != '0 &&
+      !snoop_targets[s3_q.op.core])
+  else $error("kls_tag_decide: snoop of line %h with a response or a bad target", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lookup && hit) || (complete && s3_q.op.hit) |-> entry.dir_mode != kls_pkg::DirPool)
+  else $error("kls_tag_decide: pool mode found before the pool exists");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && s3_q.op.hit |-> hits[entry_way])
+  else $error("kls_tag_decide: completion pass misses its line %h", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      complete && s3_q.op.op != kls_pkg::ReqWriteBack |-> s3_q.op.hit)
+  else $error("kls_tag_decide: read completion of line %h without a hit", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_reserve_o |-> data_avail_i)
+  else $error("kls_tag_decide: hit data slot reserved while none is free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_reserve_o |-> rsp_avail_i)
+  else $error("kls_tag_decide: response slot reserved while none is free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wb_alloc_valid_o |-> (wb_alloc_evict_o ? wb_avail_evict_i : wb_avail_other_i))
+  else $error("kls_tag_decide: writeback entry reserved while none is free");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_q.valid && !s3_q.init |->
+      (outcome == kls_core_pkg::OutSleep) == (sleep != kls_core_pkg::SlpNone))
+  else $error("kls_tag_decide: sleep kind %0d with outcome %0d", sleep, outcome);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill |-> outcome == kls_core_pkg::OutCommit)
+  else $error("kls_tag_decide: fill pass of tracker %0d did not commit", s3_q.op.tracker);
+`endif
+
+endmodule
