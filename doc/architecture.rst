@@ -45,6 +45,7 @@ kls_ingress         shared request buffer with per-partition virtual queues, rea
                     tracker credits, weighted deficit round robin, admission
 kls_tracker         48 trackers, same-line order, issue of passes, pulls, waits, retirement
 kls_tag_pipe        the six-stage pipeline over the tag, replacement and deletion-map arrays
+kls_tag_decide      the S3 decision of the tag pipeline
 kls_partition       way masks, occupancy bounds, per-partition tree pseudo-LRU, victim choice
 kls_data_array      four single-port banks of 288 bits, SECDED per 64-bit word
 kls_line_buf        one line buffer per tracker, written by memory, pulled data and acks
@@ -72,13 +73,15 @@ Stage         Work
 S0            pick an operation and drive the array read addresses
 S1            arrays return tag, replacement and deletion-map rows; the line address is compared
               with the trackers' victims, the writeback entries and the pending memory writes
-S2            SECDED check and correction of tags and map, tag compare
+S2            SECDED check and correction of tags and map, tag compare, compares for S3
 S3            hit way, victim choice, directory decision, resource and hazard checks, then
               commit or sleep
 S4            write tag with directory, replacement and map rows; one data-array access; memory
               read and snoop issue
 S5            data out with SECDED correction; response and victim data
 ============  ================================================================================
+
+S3 is the longest stage, so S2 makes every compare whose inputs it already has. It compares the tag with the bypassed row and also with the row that the operation now in S3 will write, including that operation's fill or initialization, so S3 only chooses between two hit vectors. S2 also compares the set with that of S3, adds the ways and victims that S5 and the stage after it will hold, and decodes the way of a fill or completion pass. The victim choice reads registered flags instead of the occupancy counters. For each partition there is an "at maximum" and an "at or below minimum" flag for each change that the operation in S4 can make to its count (an allocation, a release or none), computed from the next count and the next limits, and S3 picks one by the registered S4 decision. A write to the limit registers therefore reaches the flags in the same cycle as the limits. The writeback buffer likewise counts its free entries without the reservation that S3 makes in the same cycle, and its availability flags leave out the entry reserved in the cycle before.
 
 The pipeline never stalls. An operation that lacks a resource at S3 (a response slot, a writeback entry, a snoop slot) commits nothing and sleeps in its tracker until a unit of that resource frees, which wakes the oldest sleeper. Each array is written only at S4. An operation that read its set up to four cycles before a write to that set receives the write through a bypass, so operations to one set can follow each other on consecutive cycles.
 
