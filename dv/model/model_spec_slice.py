@@ -8,7 +8,7 @@ from model_bench import pattern
 
 FAULTS = ("early_pull", "data_before_ack", "skip_victim_snoop", "drop_dirty_victim",
           "shared_for_exclusive", "no_cluster_bit", "read_behind_write", "no_compack_wait",
-          "victim_over_mask")
+          "victim_over_mask", "no_alloc_beside_free_way", "victim_beside_free_way")
 
 
 class Tag:
@@ -63,12 +63,14 @@ class SpecSlice:
         self.max_lines = max_lines or {}
         self.cores = [Core(index, index % len(masks)) for index in range(self.build.cores)]
         self.tags = {}
+        self.reserved = {}
         self.memory = {}
         self.locks = {}
         self.queues = {line: [] for line in lines}
         self.free_trackers = list(range(self.build.trackers))
         self.free_writes = list(range(self.build.trackers))
         self.pending_writes = set()
+        self.writing = False
         self.snoop_acks = {}
         self.processes = []
         self.cycle = 0
@@ -252,8 +254,9 @@ class SpecSlice:
             core.busy.discard(request.line)
         self.spawn(self.later(action))
 
-    def later(self, action):
-        yield lambda: True
+    def later(self, action, steps=1):
+        for _ in range(steps):
+            yield lambda: True
         action()
 
     # Slice helpers
@@ -287,7 +290,8 @@ class SpecSlice:
         return set()
 
     def occupancy(self, part):
-        return sum(1 for tag in self.tags.values() if tag.part == part)
+        lines = sum(1 for tag in self.tags.values() if tag.part == part)
+        return lines + sum(1 for owner in self.reserved.values() if owner == part)
 
     def victim(self, line, part):
         set_index = self.build.set_of(line)
@@ -297,12 +301,17 @@ class SpecSlice:
         limit = self.max_lines.get(part, 1 << 30)
         at_max = self.occupancy(part) >= limit
         ways = [way for way in range(self.build.ways) if (mask >> way) & 1]
-        invalid = [way for way in ways if (set_index, way) not in self.tags]
+        invalid = [way for way in ways if (set_index, way) not in self.tags
+                   and (set_index, way) not in self.reserved]
         usable = [way for way in ways if (set_index, way) in self.tags
                   and self.tags[(set_index, way)].line not in self.locks]
         if at_max:
             own = [way for way in usable if self.tags[(set_index, way)].part == part]
             return self.rng.choice(own) if own else None
+        if invalid and "no_alloc_beside_free_way" in self.faults:
+            return None
+        if invalid and usable and "victim_beside_free_way" in self.faults:
+            return self.rng.choice(usable)
         if invalid:
             return self.rng.choice(invalid)
         return self.rng.choice(usable) if usable else None
@@ -330,7 +339,8 @@ class SpecSlice:
             yield from self.wait(lambda: line not in self.pending_writes)
         self.model.axi_ar(0, {"id": tracker, "addr": line << 7, "len": 3, "size": 5,
                               "burst": 1})
-        yield lambda: True
+        for _ in range(self.rng.randrange(1, 12)):
+            yield lambda: True
         value = self.memory.get(line, pattern(line))
         for beat, part in enumerate(beats_of(value)):
             self.model.axi_r(0, {"id": tracker, "data": part, "resp": 0,
@@ -339,7 +349,9 @@ class SpecSlice:
 
     def write_memory(self, line, value):
         self.pending_writes.add(line)
-        yield from self.wait(lambda: self.free_writes)
+        # Keep W beats in AW order, as AXI4 requires
+        yield from self.wait(lambda: self.free_writes and not self.writing)
+        self.writing = True
         ident = self.free_writes.pop(0)
         beats = beats_of(value)
         early = self.rng.random() < 0.3
@@ -353,6 +365,7 @@ class SpecSlice:
             for beat, part in enumerate(beats):
                 self.model.axi_w(0, {"data": part, "strb": (1 << 32) - 1,
                                      "last": int(beat == 3), "user": 0})
+        self.writing = False
         self.memory[line] = value
         yield lambda: True
         self.model.axi_b(0, {"id": ident, "resp": 0})
@@ -411,7 +424,7 @@ class SpecSlice:
         if tag is not None and tag.mode == DirMode.OWNER and tag.payload == core.index:
             tag.mode, tag.payload, tag.data, tag.dirty = DirMode.NONE, 0, request.wdata, True
             self.commit(request.tracker, place, tag, hit=1, opcode=3, part=request.part)
-        self.send_rsp(core, request, CoreRsp.RSP_WB_COMP)
+        self.complete_write(core, request)
 
     def evict(self, request):
         core = self.cores[request.core]
@@ -420,8 +433,16 @@ class SpecSlice:
         if tag is not None and tag.mode == DirMode.OWNER and tag.payload == core.index:
             tag.mode, tag.payload = DirMode.NONE, 0
             self.commit(request.tracker, place, tag, hit=1, opcode=4, part=request.part)
-        self.send_rsp(core, request, CoreRsp.RSP_WB_COMP)
+        self.complete_write(core, request)
         yield lambda: True
+
+    def complete_write(self, core, request):
+        """Send RspWbComp now, or queue it and let the request retire first."""
+        if self.rng.random() < 0.5:
+            self.send_rsp(core, request, CoreRsp.RSP_WB_COMP)
+            return
+        action = lambda: self.send_rsp(core, request, CoreRsp.RSP_WB_COMP)
+        self.spawn(self.later(action, self.rng.randrange(1, 40)))
 
     def read(self, request):
         core = self.cores[request.core]
@@ -499,6 +520,16 @@ class SpecSlice:
         place = (set_index, way)
         old = self.tags.get(place)
         tag = Tag(line, request.part, DirMode.OWNER, core.index, None)
+        if old is None and self.rng.random() < 0.5:
+            # Keep the way reserved while the event port still shows it invalid
+            self.reserved[place] = request.part
+            tag.data = yield from self.read_memory(tracker, line)
+            del self.reserved[place]
+            self.tags[place] = tag
+            self.commit(tracker, place, tag, alloc=1, opcode=request.opcode, part=request.part)
+            self.send_data(core, request, resp, tag.data)
+            yield from self.wait(lambda: request.compack is not None)
+            return
         victim_first = old is not None and self.covered(old) and self.rng.random() < 0.5
         if old is not None:
             self.locks[old.line] = tracker

@@ -76,7 +76,7 @@ def test_writeback_evict_and_upgrade_by_owner():
     bench.req(2, 3, CoreOp.WRITE_BACK, LINE)
     bench.rsp(2, 3, 3, CoreRsp.RSP_PULL)
     bench.wdata(3, pattern(LINE, 7))
-    bench.commit(LINE, 0, tracker=3, mode=DirMode.NONE, dirty=1)
+    bench.commit(LINE, 0, tracker=3, mode=DirMode.NONE, dirty=1, opcode=CoreOp.WRITE_BACK)
     bench.rsp(2, 3, 3, CoreRsp.RSP_WB_COMP)
     assert bench.model.dir_state(LINE) == NONE_STATE
     bench.req(3, 1, CoreOp.EVICT, LINE)
@@ -86,7 +86,7 @@ def test_writeback_evict_and_upgrade_by_owner():
     bench.data(1, 1, 4, DataResp.DATA_EXCLUSIVE, LINE)
     bench.compack(4, 1)
     bench.req(1, 2, CoreOp.EVICT, LINE)
-    bench.commit(LINE, 0, tracker=4, mode=DirMode.NONE, dirty=1)
+    bench.commit(LINE, 0, tracker=4, mode=DirMode.NONE, dirty=1, opcode=CoreOp.EVICT)
     bench.rsp(1, 2, 4, CoreRsp.RSP_WB_COMP)
     assert bench.model.finish() == []
 
@@ -130,6 +130,95 @@ def test_no_alloc_reads():
     bench.model.store(LINE, pattern(LINE, 2))
     bench.compack(3, 4, data=pattern(LINE, 2))
     bench.write_line(0, LINE, pattern(LINE, 2))
+    assert bench.model.finish() == []
+
+
+def test_no_alloc_while_a_miss_holds_the_last_way():
+    print("a miss waiting for memory has taken the only way, so a second miss gets no_alloc")
+    bench = Bench()
+    bench.init()
+    bench.model.set_partition(0, way_mask=0b1)
+    bench.model.config_settled()
+    bench.req(0, 1, CoreOp.READ_SHARED, LINE)
+    bench.ar(1, LINE)
+    bench.req(1, 1, CoreOp.READ_SHARED, OTHER)
+    bench.ar(2, OTHER)
+    bench.r(2, OTHER)
+    bench.data(1, 1, 2, DataResp.DATA_SHARED, OTHER, no_alloc=1)
+    bench.compack(2, 1)
+    bench.r(1, LINE)
+    bench.commit(LINE, 0, tracker=1, mode=DirMode.OWNER, payload=0, alloc=1)
+    bench.data(0, 1, 1, DataResp.DATA_EXCLUSIVE, LINE)
+    bench.compack(1, 0)
+    assert bench.model.finish() == []
+
+
+def test_no_alloc_while_misses_of_two_partitions_hold_the_ways():
+    print("misses of partitions 0 and 1 hold both shared ways, so partition 2 gets no_alloc")
+    bench = Bench()
+    bench.init()
+    bench.model.set_partition(0, way_mask=0b001)
+    bench.model.set_partition(1, way_mask=0b011)
+    bench.model.set_partition(2, way_mask=0b011)
+    bench.model.config_settled()
+    bench.req(1, 1, CoreOp.READ_UNIQUE, LINE, part=1)
+    bench.req(0, 1, CoreOp.READ_SHARED, LINE + 0x400, part=0)
+    bench.req(2, 1, CoreOp.READ_SHARED, OTHER, part=2)
+    bench.data(2, 1, 3, DataResp.DATA_SHARED, OTHER, no_alloc=1)
+    bench.compack(3, 2)
+    bench.commit(LINE, 1, tracker=1, mode=DirMode.OWNER, payload=1, alloc=1, part=1)
+    bench.data(1, 1, 1, DataResp.DATA_UNIQUE, LINE)
+    bench.compack(1, 1)
+    bench.commit(LINE + 0x400, 0, tracker=2, mode=DirMode.OWNER, payload=0, alloc=1)
+    bench.data(0, 1, 2, DataResp.DATA_EXCLUSIVE, LINE + 0x400)
+    bench.compack(2, 0)
+    assert bench.model.finish() == []
+
+
+def test_writeback_retires_before_its_comp_transfers():
+    print("a ReadUnique takes effect, on the WriteBack's tracker, while RspWbComp waits")
+    bench = Bench()
+    bench.init()
+    bench.req(2, 1, CoreOp.READ_UNIQUE, LINE)
+    bench.commit(LINE, 0, tracker=1, mode=DirMode.OWNER, payload=2, alloc=1)
+    bench.data(2, 1, 1, DataResp.DATA_UNIQUE, LINE)
+    bench.compack(1, 2)
+    bench.model.store(LINE, pattern(LINE, 5))
+    bench.req(2, 2, CoreOp.WRITE_BACK, LINE)
+    bench.req(4, 1, CoreOp.READ_UNIQUE, LINE)
+    bench.rsp(2, 2, 3, CoreRsp.RSP_PULL)
+    bench.wdata(3, pattern(LINE, 5))
+    bench.commit(LINE, 0, tracker=3, mode=DirMode.NONE, dirty=1, opcode=CoreOp.WRITE_BACK)
+    bench.commit(LINE, 0, tracker=3, mode=DirMode.OWNER, payload=4, dirty=1,
+                 opcode=CoreOp.READ_UNIQUE)
+    bench.data(4, 1, 3, DataResp.DATA_UNIQUE, LINE)
+    bench.rsp(2, 2, 3, CoreRsp.RSP_WB_COMP)
+    bench.compack(3, 4)
+    assert bench.model.dir_state(LINE) == owner(4)
+    assert bench.model.finish() == []
+
+
+def test_evict_retires_before_its_comp_transfers():
+    print("a clearing Evict and a silent Evict retire while their RspWbComp wait")
+    bench = Bench()
+    bench.init()
+    bench.req(0, 1, CoreOp.READ_SHARED, LINE)
+    bench.commit(LINE, 0, tracker=1, mode=DirMode.OWNER, payload=0, alloc=1)
+    bench.data(0, 1, 1, DataResp.DATA_EXCLUSIVE, LINE)
+    bench.compack(1, 0)
+    bench.req(0, 2, CoreOp.EVICT, LINE)
+    bench.req(1, 1, CoreOp.READ_SHARED, LINE)
+    bench.commit(LINE, 0, tracker=2, mode=DirMode.NONE, opcode=CoreOp.EVICT)
+    bench.commit(LINE, 0, tracker=2, mode=DirMode.OWNER, payload=1)
+    bench.data(1, 1, 2, DataResp.DATA_EXCLUSIVE, LINE)
+    bench.rsp(0, 2, 2, CoreRsp.RSP_WB_COMP)
+    bench.compack(2, 1)
+    fill_shared(bench, OTHER)
+    bench.req(1, 2, CoreOp.EVICT, OTHER)
+    bench.req(2, 1, CoreOp.READ_SHARED, OTHER)
+    bench.data(2, 1, 4, DataResp.DATA_SHARED, OTHER)
+    bench.rsp(1, 2, 4, CoreRsp.RSP_WB_COMP)
+    bench.compack(4, 2)
     assert bench.model.finish() == []
 
 

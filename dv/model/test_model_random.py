@@ -12,11 +12,16 @@ MASKS = [0b00000011, 0b00001100, 0b00110000, 0b11000000]
 
 FULL_MASKS = [0x3, 0xC, 0x30, 0xC0, 0x300, 0xC00]
 
+# Six lines of one set against overlapping two-way masks
+CROWDED_LINES = [0x020 + 0x400 * number for number in range(6)]
+CROWDED_MASKS = [0b0011, 0b0110, 0b0011, 0b1100]
 
-def run(seed, steps, faults=(), max_lines=None, build="small"):
+
+def run(seed, steps, faults=(), max_lines=None, build="small", lines=LINES, masks=None):
     model = CacheModel(build, initial=pattern)
-    masks = MASKS if build == "small" else FULL_MASKS
-    bench = SpecSlice(model, seed, LINES, masks, max_lines=max_lines, faults=faults)
+    if masks is None:
+        masks = MASKS if build == "small" else FULL_MASKS
+    bench = SpecSlice(model, seed, lines, masks, max_lines=max_lines, faults=faults)
     bench.run(steps)
     drained = bench.drain()
     return model, bench, drained
@@ -45,8 +50,20 @@ def test_random_legal_traffic_full_build(seed):
     assert model.stats["snoop"] > 0 and model.stats["golden"] > 0
 
 
+@pytest.mark.parametrize("seed", range(8))
+def test_random_crowded_set(seed):
+    print(f"seed {seed}: six lines of one set over overlapping masks, misses hold invalid ways")
+    model, bench, drained = run(seed, 1500, lines=CROWDED_LINES, masks=CROWDED_MASKS,
+                                max_lines={1: 3})
+    assert drained, "the emulated slice did not drain"
+    assert model.finish(memory=lambda line: bench.memory.get(line, pattern(line)),
+                        holders=bench.holders) == []
+    print(f"checks evaluated: {dict(model.stats)}")
+    assert model.stats["outcome"] > 0 and model.stats["occupancy"] > 0
+
+
 EXPECTED = {
-    "early_pull": {"order", "golden"},
+    "early_pull": {"order", "golden", "outcome"},
     "data_before_ack": {"order"},
     "skip_victim_snoop": {"snoop", "directory", "golden"},
     "drop_dirty_victim": {"golden", "quiescence"},
@@ -55,6 +72,8 @@ EXPECTED = {
     "read_behind_write": {"memory", "golden"},
     "no_compack_wait": {"order"},
     "victim_over_mask": {"occupancy"},
+    "no_alloc_beside_free_way": {"outcome"},
+    "victim_beside_free_way": {"occupancy"},
 }
 
 

@@ -215,13 +215,41 @@ def test_no_alloc_with_a_free_way():
     flagged("outcome", bench.data, 2, 1, 3, DataResp.DATA_EXCLUSIVE, LINE, no_alloc=1)
 
 
+def test_no_alloc_with_more_free_ways_than_misses():
+    bench = started()
+    bench.model.set_partition(0, way_mask=0b11)
+    bench.model.config_settled()
+    bench.req(0, 1, CoreOp.READ_SHARED, LINE)
+    bench.req(1, 1, CoreOp.READ_SHARED, OTHER)
+    flagged("outcome", bench.data, 1, 1, 2, DataResp.DATA_SHARED, OTHER, no_alloc=1)
+
+
+def test_no_alloc_with_a_miss_outside_the_mask():
+    bench = started()
+    bench.model.set_partition(0, way_mask=0b01)
+    bench.model.set_partition(1, way_mask=0b10)
+    bench.model.config_settled()
+    bench.req(4, 1, CoreOp.READ_SHARED, LINE, part=1)
+    bench.req(1, 1, CoreOp.READ_SHARED, OTHER)
+    flagged("outcome", bench.data, 1, 1, 2, DataResp.DATA_SHARED, OTHER, no_alloc=1)
+
+
+def test_no_alloc_with_a_miss_in_another_set():
+    bench = started()
+    bench.model.set_partition(0, way_mask=0b1)
+    bench.model.config_settled()
+    bench.req(0, 1, CoreOp.READ_SHARED, LINE + 1)
+    bench.req(1, 1, CoreOp.READ_SHARED, OTHER)
+    flagged("outcome", bench.data, 1, 1, 2, DataResp.DATA_SHARED, OTHER, no_alloc=1)
+
+
 def test_writeback_by_non_owner_changes_directory():
     bench = started()
     fill_shared(bench)
     bench.req(0, 2, CoreOp.WRITE_BACK, LINE)
     bench.rsp(0, 2, 4, CoreRsp.RSP_PULL)
     bench.wdata(4, pattern(LINE))
-    bench.commit(LINE, 2, tracker=4, mode=DirMode.NONE, dirty=1)
+    bench.commit(LINE, 2, tracker=4, mode=DirMode.NONE, dirty=1, opcode=CoreOp.WRITE_BACK)
     flagged("outcome", bench.rsp, 0, 2, 4, CoreRsp.RSP_WB_COMP)
 
 
@@ -364,6 +392,59 @@ def test_pull_for_a_read():
     bench = started()
     bench.req(0, 1, CoreOp.READ_SHARED, LINE)
     flagged("protocol", bench.rsp, 0, 1, 1, CoreRsp.RSP_PULL)
+
+
+def test_request_overtakes_writeback_before_its_data():
+    bench = started()
+    owned_by(bench, 0)
+    bench.req(0, 2, CoreOp.WRITE_BACK, LINE)
+    bench.req(4, 1, CoreOp.READ_UNIQUE, LINE)
+    bench.rsp(0, 2, 3, CoreRsp.RSP_PULL)
+    bench.commit(LINE, 0, tracker=5, mode=DirMode.OWNER, payload=4, opcode=CoreOp.READ_UNIQUE)
+    flagged("order", bench.data, 4, 1, 5, DataResp.DATA_UNIQUE, LINE)
+
+
+def test_retired_writeback_never_completed():
+    bench = started()
+    owned_by(bench, 0)
+    bench.req(0, 2, CoreOp.WRITE_BACK, LINE)
+    bench.rsp(0, 2, 3, CoreRsp.RSP_PULL)
+    bench.wdata(3, pattern(LINE))
+    bench.commit(LINE, 0, tracker=3, mode=DirMode.NONE, dirty=1, opcode=CoreOp.WRITE_BACK)
+    bench.req(4, 1, CoreOp.READ_SHARED, LINE)
+    bench.commit(LINE, 0, tracker=5, mode=DirMode.OWNER, payload=4, dirty=1)
+    bench.data(4, 1, 5, DataResp.DATA_EXCLUSIVE, LINE)
+    bench.compack(5, 4)
+    flagged("quiescence", bench.model.finish)
+
+
+def test_retired_writeback_left_the_owner():
+    bench = started()
+    owned_by(bench, 0)
+    bench.req(0, 2, CoreOp.WRITE_BACK, LINE)
+    bench.rsp(0, 2, 3, CoreRsp.RSP_PULL)
+    bench.wdata(3, pattern(LINE))
+    bench.req(4, 1, CoreOp.READ_SHARED, LINE)
+    flagged("outcome", bench.snoop, 5, [0], LINE, SnpOp.SNP_SHARED)
+
+
+def test_owner_evict_overtaken_in_its_partition():
+    bench = started()
+    owned_by(bench, 0)
+    bench.req(0, 2, CoreOp.EVICT, LINE)
+    bench.req(1, 1, CoreOp.READ_SHARED, LINE)
+    bench.snoop(5, [0], LINE, SnpOp.SNP_SHARED)
+    bench.acks(5, [0])
+    bench.commit(LINE, 0, tracker=5, mode=DirMode.CLUSTER, payload=1)
+    flagged("order", bench.data, 1, 1, 5, DataResp.DATA_SHARED, LINE)
+
+
+def test_evict_comp_with_another_tracker():
+    bench = started()
+    owned_by(bench, 0)
+    bench.req(0, 2, CoreOp.EVICT, LINE)
+    bench.commit(LINE, 0, tracker=6, mode=DirMode.NONE, opcode=CoreOp.EVICT)
+    flagged("protocol", bench.rsp, 0, 2, 7, CoreRsp.RSP_WB_COMP)
 
 
 def test_wb_comp_before_write_data():

@@ -141,6 +141,7 @@ class Request:
     pulled: bool = False
     wdata: bool = False
     no_way_seen: bool = False
+    settled: bool = False
 
 
 @dataclass
@@ -160,6 +161,7 @@ class SliceState:
         self.deleted = set()
         self.init_done = False
         self.requests = {}
+        self.queued = {}
         self.bound = {}
         self.released = {}
         self.records = {}
@@ -366,7 +368,7 @@ class CacheModel:
         if self.slice_of is not None and self.slice_of(line) != slice_index:
             raise StimulusError(f"line {line:#x} sent to slice {slice_index}")
         key = (request["core"], request["txn_id"])
-        if key in state.requests:
+        if key in state.requests or key in state.queued:
             raise StimulusError(f"core {key[0]} reused txn_id {key[1]} while outstanding")
         self.seq += 1
         entry = Request(self.seq, request["core"], request["txn_id"], request["part"],
@@ -377,7 +379,8 @@ class CacheModel:
     # Responses
 
     def _request(self, slice_index, core, txn_id, kind):
-        request = self.slices[slice_index].requests.get((core, txn_id))
+        state = self.slices[slice_index]
+        request = state.requests.get((core, txn_id)) or state.queued.get((core, txn_id))
         self._check("protocol", request is not None, slice_index, None,
                     f"{kind} to core {core} txn {txn_id} matches no outstanding request")
         return request
@@ -388,6 +391,7 @@ class CacheModel:
             self._check("protocol", request.tracker == tracker, slice_index, request.line,
                         f"tracker changed from {request.tracker} to {tracker} within a request")
             return
+        self._tracker_reused(slice_index, tracker)
         other = state.bound.get(tracker)
         self._check("protocol", other is None, slice_index, request.line,
                     f"tracker {tracker} answers core {request.core} while it still holds "
@@ -411,20 +415,31 @@ class CacheModel:
         request.tracker = tracker
         state.bound[tracker] = request
 
-    def _take_effect(self, slice_index, request):
+    def _take_effect(self, slice_index, request, late_evict=False):
         state = self.slices[slice_index]
-        for other in state.requests.values():
+        record = state.records.get((request.tracker, request.line))
+        request.prior = record.prior if record is not None else state.state(request.line)
+        self._settle_writes(slice_index, request.line, request)
+        for other in list(state.requests.values()):
             if other is request or other.line != request.line:
                 continue
-            self._check("order", not other.effect, slice_index, request.line,
+            earlier = other.part == request.part and other.seq < request.seq
+            if other.opcode == CoreOp.EVICT and not other.effect:
+                if earlier:
+                    self._settle_silent_evict(
+                        slice_index, other, request.prior, "order",
+                        f"{request.opcode.name} of core {request.core} met {request.prior}, so "
+                        f"the earlier EVICT of core {other.core} in partition {other.part} "
+                        f"had not taken effect")
+                continue
+            # An Evict that shows no change may have retired before the other request
+            self._check("order", late_evict or not other.effect, slice_index, request.line,
                         f"{request.opcode.name} of core {request.core} took effect while "
                         f"{other.opcode.name} of core {other.core} had not retired")
-            if other.part == request.part and other.seq < request.seq:
+            if earlier:
                 self._check("order", other.effect, slice_index, request.line,
                             f"{request.opcode.name} of core {request.core} overtook the earlier "
                             f"{other.opcode.name} of core {other.core} in partition {request.part}")
-        record = state.records.get((request.tracker, request.line))
-        request.prior = record.prior if record is not None else state.state(request.line)
         if record is not None and record.alloc_part is not None:
             self._check("outcome", record.alloc_part == request.part, slice_index, request.line,
                         f"line allocated for partition {record.alloc_part}, request from "
@@ -466,7 +481,7 @@ class CacheModel:
                     owner(core))
         return set(), None, frozenset(), prior
 
-    def _check_snoops(self, slice_index, request, opcode, targets):
+    def _check_snoops(self, slice_index, request, opcode, targets, waiting=True):
         state = self.slices[slice_index]
         line = request.line
         snoops = self._own_snoops(slice_index, request)
@@ -479,6 +494,8 @@ class CacheModel:
                         f"{request.opcode.name} on {request.prior} sent "
                         f"{SnpOp(snoop.opcode).name}, expected "
                         f"{SnpOp(opcode).name if opcode is not None else 'no snoop'}")
+        if not waiting:
+            return
         waiting = [snoop for snoop in state.open_snoops.values()
                    if snoop.line == line and not snoop.done]
         self._check("order", not waiting, slice_index, line,
@@ -611,27 +628,100 @@ class CacheModel:
                                slice_index, line,
                                f"RspWbComp to {request.opcode.name} of core {request.core}"):
                 return
+            tracker = rsp["tracker"]
+            if request.settled:
+                self._check("protocol", request.tracker in (None, tracker), slice_index, line,
+                            f"RspWbComp carries tracker {tracker}, the {request.opcode.name} "
+                            f"used tracker {request.tracker}")
+                del state.queued[(request.core, request.txn_id)]
+                return
             if request.opcode == CoreOp.WRITE_BACK:
                 self._check("protocol", request.wdata, slice_index, line,
                             "RspWbComp before the pulled write data arrived")
-            self._bind(slice_index, request, rsp["tracker"])
-            if not request.effect:
-                self._take_effect(slice_index, request)
-            prior = request.prior
-            now = state.state(line)
-            if prior == owner(request.core):
-                self._check("outcome", now == NONE_STATE, slice_index, line,
-                            f"{request.opcode.name} by the owner left {now}, expected none")
-                if request.opcode == CoreOp.WRITE_BACK and now.present:
-                    dirty = state.entries[state.where[line]].dirty
-                    self._check("outcome", dirty, slice_index, line,
-                                "WriteBack by the owner left the line clean")
-            else:
-                self._check("outcome", now == prior, slice_index, line,
-                            f"{request.opcode.name} of core {request.core} on {prior} changed "
-                            f"the directory to {now}")
-            self._check_snoops(slice_index, request, None, frozenset())
-            self._retire(slice_index, request)
+            if request.opcode == CoreOp.EVICT and self._tracker_used(slice_index, tracker,
+                                                                     request.arrived):
+                # The Evict retired before this tracker went to another request
+                for other in state.requests.values():
+                    if (other.line == line and other.part == request.part
+                            and other.seq < request.seq):
+                        self._check("order", other.effect, slice_index, line,
+                                    f"EVICT of core {request.core} overtook the earlier "
+                                    f"{other.opcode.name} of core {other.core} in partition "
+                                    f"{request.part}")
+                self._settle_silent_evict(slice_index, request, state.state(line), "outcome",
+                                          f"EVICT by the owner left owner {request.core}, "
+                                          f"expected none")
+                del state.queued[(request.core, request.txn_id)]
+                return
+            self._bind(slice_index, request, tracker)
+            late = not request.effect
+            if late:
+                self._take_effect(slice_index, request, late_evict=True)
+            self._settle(slice_index, request, late)
+            del state.queued[(request.core, request.txn_id)]
+
+    # Retirement of WriteBack and Evict
+
+    def _may_have_retired(self, request):
+        """A WriteBack can retire once its data arrived, before its RspWbComp transfers."""
+        return (request.opcode == CoreOp.WRITE_BACK and request.effect and request.wdata
+                and not request.settled)
+
+    def _settle(self, slice_index, request, late=False):
+        """Check the outcome of a retired WriteBack or Evict and free its tracker."""
+        state = self.slices[slice_index]
+        line = request.line
+        prior = request.prior
+        now = state.state(line)
+        if prior == owner(request.core):
+            self._check("outcome", now == NONE_STATE, slice_index, line,
+                        f"{request.opcode.name} by the owner left {now}, expected none")
+            if request.opcode == CoreOp.WRITE_BACK and now.present:
+                dirty = state.entries[state.where[line]].dirty
+                self._check("outcome", dirty, slice_index, line,
+                            "WriteBack by the owner left the line clean")
+        else:
+            self._check("outcome", now == prior, slice_index, line,
+                        f"{request.opcode.name} of core {request.core} on {prior} changed "
+                        f"the directory to {now}")
+        # An Evict that changed nothing may have retired before the snoops now open
+        self._check_snoops(slice_index, request, None, frozenset(), waiting=not late)
+        self._retire(slice_index, request)
+        request.settled = True
+        state.queued[(request.core, request.txn_id)] = request
+
+    def _settle_silent_evict(self, slice_index, request, seen, check, text):
+        """Retire an Evict that committed nothing, given the state it must have met."""
+        state = self.slices[slice_index]
+        self._check(check, seen != owner(request.core), slice_index, request.line, text)
+        request.effect = True
+        request.prior = seen
+        request.settled = True
+        del state.requests[(request.core, request.txn_id)]
+        state.queued[(request.core, request.txn_id)] = request
+
+    def _settle_writes(self, slice_index, line, cause=None):
+        """Retire the WriteBacks of a line that another operation shows to be done."""
+        for request in list(self.slices[slice_index].requests.values()):
+            if request is not cause and request.line == line and self._may_have_retired(request):
+                self._settle(slice_index, request)
+
+    def _tracker_used(self, slice_index, tracker, since):
+        """True when the ports show another operation on the tracker after ``since``."""
+        state = self.slices[slice_index]
+        if state.bound.get(tracker) is not None or tracker in state.reads:
+            return True
+        if state.released.get(tracker, -1) > since:
+            return True
+        if any(snoop.sent > since for snoop in state.tracker_snoops.get(tracker, [])):
+            return True
+        return any(record.tracker == tracker and record.created > since
+                   for record in state.records.values())
+
+    def _tracker_reused(self, slice_index, tracker):
+        request = self.slices[slice_index].bound.get(tracker)
+        if request is not None and self._may_have_retired(request):
+            self._settle(slice_index, request)
 
     def _retire(self, slice_index, request):
         state = self.slices[slice_index]
@@ -640,6 +730,8 @@ class CacheModel:
         if state.bound.get(tracker) is request:
             del state.bound[tracker]
         state.released[tracker] = self.now
+        # Later uses of the tracker within this call count as after the release
+        self.now += 1
         for key, record in list(state.records.items()):
             if record.tracker != tracker:
                 continue
@@ -721,6 +813,8 @@ class CacheModel:
         if self.slice_of is not None:
             self._check("payload", self.slice_of(line) == slice_index, slice_index, line,
                         "snoop on a slice that does not own the line")
+        self._tracker_reused(slice_index, snp["snoop_id"])
+        self._settle_writes(slice_index, line)
         # Check the targets against every core the line may still have
         previous = state.open_snoops.get(snp["snoop_id"])
         self._check("snoop", previous is None, slice_index, line,
@@ -837,6 +931,8 @@ class CacheModel:
                     event["dir"])
         line = new.line if new.valid else None
         old = state.entry(set_index, way)
+        self._settle_before_commit(slice_index, event, old, new)
+        evict = self._evict_of(slice_index, event, old, new)
         if new.valid:
             self._check("payload", build.set_of(new.line) == set_index, slice_index, line,
                         f"line committed to set {set_index}, its set is "
@@ -858,7 +954,7 @@ class CacheModel:
             part = event["req_part"]
             self._check("occupancy", new.part == part, slice_index, line,
                         f"line allocated for partition {part} is marked partition {new.part}")
-            reason = self._alloc_reason(slice_index, set_index, way, part, old)
+            reason = self._alloc_reason(slice_index, set_index, way, part, old, new.line)
             self._check("occupancy", reason is None, slice_index, line, reason or "")
         if old.valid and (not new.valid or old.line != new.line):
             self._remove(slice_index, place, old, tracker)
@@ -885,7 +981,37 @@ class CacheModel:
             self._check_quotas(slice_index, set_index, new)
         else:
             state.entries.pop(place, None)
+        if evict is not None:
+            self._bind(slice_index, evict, tracker)
+            self._take_effect(slice_index, evict)
+            self._settle(slice_index, evict)
         self._update_no_way(slice_index)
+
+    def _settle_before_commit(self, slice_index, event, old, new):
+        """Retire the WriteBacks that a commit of another operation shows to be done."""
+        state = self.slices[slice_index]
+        tracker = event["tracker"]
+        lines = {entry.line for entry in (old, new) if entry.valid}
+        for request in list(state.requests.values()):
+            if not self._may_have_retired(request):
+                continue
+            own = (request.tracker == tracker and request.line in lines
+                   and event["opcode"] == CoreOp.WRITE_BACK)
+            if not own and (request.line in lines or request.tracker == tracker):
+                self._settle(slice_index, request)
+
+    def _evict_of(self, slice_index, event, old, new):
+        """The Evict of the owner that this commit carries out, if any."""
+        if event["opcode"] != CoreOp.EVICT or not old.valid or old.mode != DirMode.OWNER:
+            return None
+        if not new.valid or new.line != old.line:
+            return None
+        for request in self.slices[slice_index].requests.values():
+            if (request.opcode == CoreOp.EVICT and request.line == old.line
+                    and request.core == old.payload and request.part == event["req_part"]
+                    and not request.effect):
+                return request
+        return None
 
     def _check_dir_payload(self, slice_index, entry):
         build = self.build
@@ -923,10 +1049,13 @@ class CacheModel:
                             f"partition {entry.part} uses {count} pool entries, quota "
                             f"{max(quotas)}")
 
-    def _alloc_reason(self, slice_index, set_index, way, part, old):
+    def _alloc_reason(self, slice_index, set_index, way, part, old, line):
         """Why an allocation breaks the rules under every recent setting, or None."""
         state = self.slices[slice_index]
         reasons = []
+        misses = self._misses_in_flight(slice_index, line)
+        fills = [miss for miss in misses if self.build.set_of(miss.line) == set_index]
+        growth = sum(1 for miss in misses if miss.part == part)
         for cfg in self.part_cfgs[part]:
             if not (cfg.way_mask >> way) & 1:
                 reasons.append(f"way {way} is outside way mask {cfg.way_mask:#x} of "
@@ -940,13 +1069,17 @@ class CacheModel:
                                    f"{taken}")
                     continue
                 return None
+            # Misses of the partition in flight may already count against its maximum
+            if old.valid and old.part == part and state.occupancy[part] + growth >= cfg.max_lines:
+                return None
             if old.valid:
                 free = [other for other in range(self.build.ways)
                         if other != way and (cfg.way_mask >> other) & 1
                         and (set_index, other) not in state.deleted
                         and not state.entry(set_index, other).valid]
-                if free:
-                    reasons.append(f"replaced a valid line while way {free[0]} was invalid")
+                if free and not self._all_taken(slice_index, set_index, free, fills):
+                    reasons.append(f"replaced a valid line while way {free[0]} was invalid "
+                                   f"and no miss in flight could hold it")
                     continue
                 if old.part != part:
                     floor = min(other.min_lines for other in self.part_cfgs[old.part])
@@ -958,24 +1091,65 @@ class CacheModel:
         return "; ".join(reasons)
 
     def _no_way(self, slice_index, line, part):
-        """True when the line's set offers no allowed invalid way under any recent setting.
+        """True when no allowed invalid way of the line's set is surely free now.
 
         Every valid line counts as possibly in use, because the ports show a line's
         use only approximately (a tracker can keep its line a while after the
-        CompAck). So no_alloc is flagged only where an invalid way stood free.
+        CompAck). An invalid way counts as free unless a miss in flight may have
+        chosen it, since the fill that shows the choice comes after the memory read.
         """
         state = self.slices[slice_index]
         if line in state.where:
             return False
         set_index = self.build.set_of(line)
+        misses = self._misses_in_flight(slice_index, line)
+        fills = [miss for miss in misses if self.build.set_of(miss.line) == set_index]
+        growth = sum(1 for miss in misses if miss.part == part)
         for cfg in self.part_cfgs[part]:
-            if state.occupancy[part] >= cfg.max_lines:
+            # Misses of the partition in flight may already count against its maximum
+            if state.occupancy[part] + growth >= cfg.max_lines:
                 continue
-            for way in range(self.build.ways):
-                if ((cfg.way_mask >> way) & 1 and (set_index, way) not in state.deleted
-                        and not state.entry(set_index, way).valid):
-                    return False
+            free = [way for way in range(self.build.ways)
+                    if (cfg.way_mask >> way) & 1 and (set_index, way) not in state.deleted
+                    and not state.entry(set_index, way).valid]
+            if not self._all_taken(slice_index, set_index, free, fills):
+                return False
         return True
+
+    def _misses_in_flight(self, slice_index, line):
+        """Open reads of lines the slice lacks, one per line, other than ``line``."""
+        state = self.slices[slice_index]
+        misses = {}
+        for request in state.requests.values():
+            if (request.opcode in READS and request.line != line
+                    and request.line not in state.where
+                    and not (request.answered and request.no_alloc)):
+                misses.setdefault(request.line, request)
+        return list(misses.values())
+
+    def _all_taken(self, slice_index, set_index, ways, fills):
+        """True when each way can go to a different fill whose partition may use it."""
+        state = self.slices[slice_index]
+        usable = []
+        for fill in fills:
+            mask = 0
+            for cfg in self.part_cfgs[fill.part]:
+                mask |= cfg.way_mask
+            usable.append({way for way in ways
+                           if (mask >> way) & 1 and (set_index, way) not in state.deleted})
+        assigned = {}
+
+        # Match ways to fills along augmenting paths
+        def place(way, visited):
+            for index, allowed in enumerate(usable):
+                if way in allowed and index not in visited:
+                    visited.add(index)
+                    if index not in assigned or place(assigned[index], visited):
+                        assigned[index] = way
+                        return True
+            return False
+
+        return all(place(way, set()) for way in ways)
 
     def _update_no_way(self, slice_index):
         state = self.slices[slice_index]
@@ -1046,6 +1220,7 @@ class CacheModel:
         fields = self._payload("axi_ar", payload)
         state = self.slices[slice_index]
         line = self._axi_address(slice_index, "AR", fields)
+        self._tracker_reused(slice_index, fields["id"])
         self._check("memory", line not in state.write_lines, slice_index, line,
                     "read issued while a write of the line awaits its B response")
         self._check("memory", fields["id"] not in state.reads, slice_index, line,
@@ -1147,6 +1322,10 @@ class CacheModel:
                 self._flag("quiescence", index, request.line,
                            f"{request.opcode.name} of core {request.core} txn "
                            f"{request.txn_id} never completed")
+            for request in state.queued.values():
+                self._flag("quiescence", index, request.line,
+                           f"{request.opcode.name} of core {request.core} txn "
+                           f"{request.txn_id} retired but its RspWbComp never transferred")
             for snoop in state.open_snoops.values():
                 self._flag("quiescence", index, snoop.line,
                            f"snoop {snoop.snoop_id} still waits for cores "
