@@ -53,8 +53,9 @@ class Env:
 
     def __init__(self, dut, seed, name="env"):
         self.dut = dut
-        self.seed = seed
-        self.rng = random.Random(seed)
+        # Shift every test case's own seed to rerun it with other stimulus
+        self.seed = seed + 1000 * int(os.environ.get("KLS_TB_SEED", "0"))
+        self.rng = random.Random(self.seed)
         self.log = logging.getLogger(f"cocotb.{name}")
         self.cycle = 0
         self.errors = []
