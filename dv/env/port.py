@@ -496,6 +496,9 @@ class SlicePort:
 
     def _claim_tracker(self, port_txn, tracker):
         other = self.by_tracker.get(tracker)
+        # A WriteBack whose data has arrived can retire before its RspWbComp transfers
+        if other is not None and other.op == CoreOp.WRITE_BACK and other.wdata_sent:
+            other = None
         self.env.check(other is None or other is port_txn,
                        f"slice {self.index}: tracker {tracker} given to {port_txn} while held by {other}")
         self.by_tracker[tracker] = port_txn
