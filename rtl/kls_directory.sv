@@ -15,6 +15,7 @@ module kls_directory #(
     input  kls_pkg::snp_op_e                                           snp_send_op_i,
     input  logic             [      kls_pkg::line_addr_width(Cfg)-1:0] snp_send_addr_i,
     input  logic             [                          Cfg.cores-1:0] snp_send_targets_i,
+    input  logic                                                       snp_send_owner_i,
     input  logic             [        kls_pkg::tracker_width(Cfg)-1:0] snp_send_trk_i,
     input  logic                                                       snp_send_to_wb_i,
     input  logic             [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] snp_send_wb_idx_i,
@@ -82,6 +83,7 @@ module kls_directory #(
   core_vec_t                       pending_q       [Trackers];
   logic      [       Trackers-1:0] data_seen_q;
   logic      [       Trackers-1:0] to_wb_q;
+  logic      [       Trackers-1:0] owner_q;
   wb_idx_t                         wb_idx_q        [Trackers];
   logic      [       Trackers-1:0] compack_taken_q;
 
@@ -97,6 +99,8 @@ module kls_directory #(
   core_vec_t                       ack_pending;
   logic                            ack_data_seen;
   logic                            ack_to_wb;
+  logic                            ack_owner;
+  logic                            ack_snoop_data;
   wb_idx_t                         ack_wb_idx;
   logic                            ack_expected;
   logic                            ack_taken;
@@ -163,6 +167,10 @@ module kls_directory #(
   assign ack_is_compack = (ack_q.ack == kls_pkg::CompAck) || (ack_q.ack == kls_pkg::CompAckData);
   assign ack_has_data = (ack_q.ack == kls_pkg::AckData) || (ack_q.ack == kls_pkg::CompAckData);
 
+  // Take snoop data only from an owner pointer's core.
+  // Any other snooped core can only hold a clean or stale copy, so its data is dropped.
+  assign ack_snoop_data = ack_is_snoop && ack_has_data && ack_owner;
+
   // Read the ack's tracker state through a one-hot select.
   // An id past the last tracker selects nothing and reads as zero, so it is rejected.
   always_comb begin
@@ -175,6 +183,7 @@ module kls_directory #(
     ack_pending   = '0;
     ack_data_seen = 1'b0;
     ack_to_wb     = 1'b0;
+    ack_owner     = 1'b0;
     ack_wb_idx    = '0;
     ack_expected  = 1'b0;
     ack_taken     = 1'b0;
@@ -183,6 +192,7 @@ module kls_directory #(
         ack_pending |= pending_q[index];
         ack_data_seen |= data_seen_q[index];
         ack_to_wb |= to_wb_q[index];
+        ack_owner |= owner_q[index];
         ack_wb_idx |= wb_idx_q[index];
         ack_expected |= compack_expected_i[index];
         ack_taken |= compack_taken_q[index];
@@ -197,12 +207,13 @@ module kls_directory #(
   assign ack_last = snoop_ack_good && ((ack_pending & ~ack_core_bit) == '0);
 
   // Route ack data by the snoop's destination
-  assign lb_ack_valid_o = ack_has_data && ((snoop_ack_good && !ack_to_wb) || compack_good);
+  assign lb_ack_valid_o = (snoop_ack_good && !ack_to_wb && ack_snoop_data) ||
+      (compack_good && ack_has_data);
   assign lb_ack_trk_o = ack_trk;
   assign lb_ack_data_o = ack_q.data;
   assign lb_ack_poison_o = ack_q.poison;
 
-  assign wb_ack_valid_o = ack_has_data && snoop_ack_good && ack_to_wb;
+  assign wb_ack_valid_o = snoop_ack_good && ack_to_wb && ack_snoop_data;
   assign wb_ack_idx_o = ack_wb_idx;
   assign wb_ack_data_o = ack_q.data;
   assign wb_ack_poison_o = ack_q.poison;
@@ -214,7 +225,7 @@ module kls_directory #(
     if (ack_last) begin
       done_now.valid = 1'b1;
       done_now.kind  = DoneAcks;
-      done_now.data  = ack_data_seen || ack_has_data;
+      done_now.data  = ack_data_seen || ack_snoop_data;
     end else if (compack_good) begin
       done_now.valid = 1'b1;
       done_now.kind  = DoneCompAck;
@@ -231,16 +242,18 @@ module kls_directory #(
       end
       data_seen_q <= '0;
       to_wb_q     <= '0;
+      owner_q     <= '0;
     end else begin
       for (int unsigned index = 0; index < Trackers; index++) begin
         if (snp_send_valid_i && 32'(snp_send_trk_i) == index) begin
           pending_q[index]   <= snp_send_targets_i;
           data_seen_q[index] <= 1'b0;
           to_wb_q[index]     <= snp_send_to_wb_i;
+          owner_q[index]     <= snp_send_owner_i;
           wb_idx_q[index]    <= snp_send_wb_idx_i;
         end else if (snoop_ack_good && ack_select[index]) begin
           pending_q[index]   <= ack_pending & ~ack_core_bit;
-          data_seen_q[index] <= ack_data_seen || ack_has_data;
+          data_seen_q[index] <= ack_data_seen || ack_snoop_data;
         end
       end
     end

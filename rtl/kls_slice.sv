@@ -188,6 +188,7 @@ module kls_slice #(
   kls_pkg::snp_op_e snp_send_op;
   line_addr_t snp_send_addr;
   core_vec_t snp_send_targets;
+  logic snp_send_owner;
   trk_t snp_send_trk;
   logic snp_send_to_wb;
   wb_idx_t snp_send_wb_idx;
@@ -347,6 +348,7 @@ module kls_slice #(
       .snp_send_op_o      (snp_send_op),
       .snp_send_addr_o    (snp_send_addr),
       .snp_send_targets_o (snp_send_targets),
+      .snp_send_owner_o   (snp_send_owner),
       .snp_send_trk_o     (snp_send_trk),
       .snp_send_to_wb_o   (snp_send_to_wb),
       .snp_send_wb_idx_o  (snp_send_wb_idx),
@@ -527,6 +529,7 @@ module kls_slice #(
       .snp_send_op_i     (snp_send_op),
       .snp_send_addr_i   (snp_send_addr),
       .snp_send_targets_i(snp_send_targets),
+      .snp_send_owner_i  (snp_send_owner),
       .snp_send_trk_i    (snp_send_trk),
       .snp_send_to_wb_i  (snp_send_to_wb),
       .snp_send_wb_idx_i (snp_send_wb_idx),

@@ -383,11 +383,13 @@ module kls_tag_decide #(
       s4_d.snoop_op = snoop_op;
       s4_d.snoop_addr = line;
       s4_d.snoop_targets = snoop_targets;
+      s4_d.snoop_owner = entry.dir_mode == kls_pkg::DirOwner;
     end else if (commit_lookup && victim_snoop) begin
       s4_d.snoop = 1'b1;
       s4_d.snoop_op = kls_pkg::SnpInvalidate;
       s4_d.snoop_addr = {victim_entry.tag, s3_q.set};
       s4_d.snoop_targets = victim_targets;
+      s4_d.snoop_owner = victim_entry.dir_mode == kls_pkg::DirOwner;
       s4_d.snoop_to_wb = need_wb_evict;
       s4_d.snoop_wb_idx = wb_alloc_idx_i;
     end

@@ -86,6 +86,7 @@ module kls_tag_pipe #(
     output kls_pkg::snp_op_e                                           snp_send_op_o,
     output logic             [      kls_pkg::line_addr_width(Cfg)-1:0] snp_send_addr_o,
     output logic             [                          Cfg.cores-1:0] snp_send_targets_o,
+    output logic                                                       snp_send_owner_o,
     output logic             [        kls_pkg::tracker_width(Cfg)-1:0] snp_send_trk_o,
     output logic                                                       snp_send_to_wb_o,
     output logic             [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] snp_send_wb_idx_o,
@@ -397,6 +398,7 @@ module kls_tag_pipe #(
   assign snp_send_op_o = s4_q.snoop_op;
   assign snp_send_addr_o = s4_q.snoop_addr;
   assign snp_send_targets_o = s4_q.snoop_targets;
+  assign snp_send_owner_o = s4_q.snoop_owner;
   assign snp_send_trk_o = s4_q.op.tracker;
   assign snp_send_to_wb_o = s4_q.snoop_to_wb;
   assign snp_send_wb_idx_o = s4_q.snoop_wb_idx;

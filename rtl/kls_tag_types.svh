@@ -52,6 +52,7 @@
     kls_pkg::snp_op_e snoop_op; \
     line_addr_t snoop_addr; \
     core_vec_t snoop_targets; \
+    logic snoop_owner; \
     logic snoop_to_wb; \
     wb_idx_t snoop_wb_idx; \
     report_t report; \

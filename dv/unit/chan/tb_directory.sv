@@ -79,6 +79,7 @@ module tb_directory;
   kls_pkg::snp_op_e snp_send_op;
   line_addr_t       snp_send_addr;
   core_vec_t        snp_send_targets;
+  logic             snp_send_owner;
   trk_t             snp_send_trk;
   logic             snp_send_to_wb;
   wb_idx_t          snp_send_wb_idx;
@@ -117,6 +118,7 @@ module tb_directory;
       .snp_send_op_i     (snp_send_op),
       .snp_send_addr_i   (snp_send_addr),
       .snp_send_targets_i(snp_send_targets),
+      .snp_send_owner_i  (snp_send_owner),
       .snp_send_trk_i    (snp_send_trk),
       .snp_send_to_wb_i  (snp_send_to_wb),
       .snp_send_wb_idx_i (snp_send_wb_idx),
@@ -188,6 +190,7 @@ module tb_directory;
   core_vec_t       targets           [ Trackers];
   core_vec_t       owed              [ Trackers];
   bit              to_wb             [ Trackers];
+  bit              owner             [ Trackers];
   wb_idx_t         wb_index          [ Trackers];
   bit              data_seen         [ Trackers];
   line_t           last_data         [ Trackers];
@@ -214,6 +217,7 @@ module tb_directory;
   trk_t            s4_trk;
   snp_req_t        s4_req;
   bit              s4_to_wb;
+  bit              s4_owner;
   wb_idx_t         s4_wb_index;
 
   // Coverage of the run
@@ -221,6 +225,7 @@ module tb_directory;
   int unsigned     snoops_done;
   int unsigned     data_to_lb;
   int unsigned     data_to_wb;
+  int unsigned     data_dropped;
   int unsigned     compacks_done;
   int unsigned     compack_with_data;
   int unsigned     bad_sent          [ BadKinds];
@@ -320,6 +325,9 @@ module tb_directory;
     s4_req.opcode = chance(50) ? kls_pkg::SnpInvalidate : kls_pkg::SnpShared;
     s4_to_wb = 1'b0;
     s4_wb_index = '0;
+
+    // Mark most single-target snoops as sent to an owner pointer
+    s4_owner = $onehot(vector) && chance(90);
     if (chance(35)) begin
       start = random_below(WbEntries);
       for (int unsigned step = 0; step < WbEntries; step++) begin
@@ -344,11 +352,13 @@ module tb_directory;
     snp_send_addr = s4_req.addr[Cfg.addr_width-1:kls_pkg::LineOffsetWidth];
     snp_send_targets = s4_req.targets;
     snp_send_to_wb = s4_to_wb;
+    snp_send_owner = s4_owner;
     snp_send_wb_idx = s4_wb_index;
     if (s4_valid) begin
       targets[s4_trk] = s4_req.targets;
       owed[s4_trk] = s4_req.targets;
       to_wb[s4_trk] = s4_to_wb;
+      owner[s4_trk] = s4_owner;
       wb_index[s4_trk] = s4_wb_index;
       data_seen[s4_trk] = 1'b0;
       push_cycle[s4_trk] = cycle;
@@ -548,7 +558,11 @@ module tb_directory;
 
     check(owed[ack.id][ack.core], "testbench sent an ack that is not owed");
     owed[ack.id][ack.core] = 1'b0;
-    if (ack.ack == kls_pkg::AckData) begin
+    // Expect data only from an owner pointer's core
+    if (ack.ack == kls_pkg::AckData && !owner[ack.id]) begin
+      data_dropped++;
+    end
+    if (ack.ack == kls_pkg::AckData && owner[ack.id]) begin
       data_seen[ack.id] = 1'b1;
       last_data[ack.id] = ack.data;
       last_poison[ack.id] = ack.poison;
@@ -767,6 +781,7 @@ module tb_directory;
     snoops_done = 0;
     data_to_lb = 0;
     data_to_wb = 0;
+    data_dropped = 0;
     compacks_done = 0;
     compack_with_data = 0;
     full_cycles = 0;
@@ -882,8 +897,8 @@ module tb_directory;
 
     // The run must have reached every case
     check(
-        snoops_done > 1_000 && data_to_lb > 100 && data_to_wb > 100 && compack_with_data > 20 &&
-          compacks_done > 50,
+        snoops_done > 1_000 && data_to_lb > 100 && data_to_wb > 100 && data_dropped > 20 &&
+          compack_with_data > 20 && compacks_done > 50,
         "too little traffic");
     for (int unsigned kind = 0; kind < BadKinds; kind++) begin
       check(bad_sent[kind] > 0 || (kind == BadUnknownId && TrackerIds == Trackers), $sformatf(
@@ -896,6 +911,8 @@ module tb_directory;
 
     $display("tb_directory: %0d snoops, %0d done, %0d data to line buffer, %0d to writeback",
              snoops_sent, snoops_done, data_to_lb, data_to_wb);
+    $display("tb_directory: %0d data acks from cores that no owner pointer names, dropped",
+             data_dropped);
     $display("tb_directory: %0d CompAcks (%0d with data), %0d cycles without a free slot",
              compacks_done, compack_with_data, full_cycles);
     $display(

@@ -134,6 +134,7 @@ module tb_core;
   kls_pkg::snp_op_e snp_send_op;
   line_addr_t snp_send_addr;
   core_vec_t snp_send_targets;
+  logic snp_send_owner;
   trk_t snp_send_trk;
   logic snp_send_to_wb;
   wb_idx_t snp_send_wb_idx;
@@ -255,6 +256,7 @@ module tb_core;
       .snp_send_op_o      (snp_send_op),
       .snp_send_addr_o    (snp_send_addr),
       .snp_send_targets_o (snp_send_targets),
+      .snp_send_owner_o   (snp_send_owner),
       .snp_send_trk_o     (snp_send_trk),
       .snp_send_to_wb_o   (snp_send_to_wb),
       .snp_send_wb_idx_o  (snp_send_wb_idx),
@@ -1210,6 +1212,7 @@ module tb_core;
     if (snp_send_valid) begin
       check(!snoops[snp_send_trk].busy, "second snoop for one tracker");
       check(snoop_fifo.size() < SnoopSlots, "snoop queue overflow");
+      check(!snp_send_owner || $onehot(snp_send_targets), "owner snoop with several targets");
       snoops[snp_send_trk] = '{
           busy: 1'b1,
           targets: snp_send_targets,
