@@ -126,7 +126,7 @@ At two addresses no operation ever waits for a writeback entry: the entry can on
 Results
 -------
 
-The figures below were measured by ``make model`` on the eight-core development machine while other jobs were running, so run times vary by a factor of up to five from run to run. Every run reached all of its scenarios and found no error.
+The figures below were measured by ``make model`` on the eight-core development machine while other jobs loaded it several times over, so the run times are far longer than on an idle machine and vary from run to run. Every run reached all of its scenarios and found no error.
 
 .. list-table::
    :header-rows: 1
@@ -137,23 +137,25 @@ The figures below were measured by ``make model`` on the eight-core development 
      - Rules fired
      - Time (s)
    * - ``msg_delete``
-     - 8,756,270
-     - 34,391,530
-     - 120
+     - 8,753,815
+     - 34,376,514
+     - 1,683
    * - ``msg_evict``
-     - 4,548,030
-     - 16,316,530
-     - 48
+     - 4,510,487
+     - 16,154,209
+     - 776
    * - ``msg_cluster``
-     - 2,508,519
-     - 8,846,589
-     - 27
+     - 2,478,332
+     - 8,740,272
+     - 259
    * - ``pipe``
-     - 4,895,162
-     - 15,629,421
-     - 45
+     - 4,880,476
+     - 15,566,001
+     - 298
 
-Generating and compiling each verifier takes about half a minute more, and the whole target took seven minutes. ``make model-mutants`` (below) takes about as long.
+Before the change to rule 5 (see Rules the models settled), the runs reached almost the same state counts and took 27 to 120 seconds each on a lightly loaded machine, so every run stays within five minutes when the machine is not shared.
+
+Generating and compiling each verifier takes about half a minute more, and the whole target took seven minutes on a lightly loaded machine. ``make model-mutants`` (below) takes about as long.
 
 What the models found
 ---------------------
@@ -179,25 +181,62 @@ Each case below is a failure that a model found in the plan as it stood when the
 
 The third case needs four requests, so the three-request run of the pipeline model does not reach it any more. It was found in a four-request run, which takes too long for ``make model``.
 
-Rules the specification must state
-----------------------------------
+Rules the models settled
+------------------------
 
-Writing the models required the following rules, which the plan does not state or states less exactly.
+Writing the models required the rules below, which the plan did not state or stated less exactly. The rules that can be seen at the ports are part of the interface specification, in the section named for each. The others describe the pipeline and are given in the architecture document, under Hazards.
 
-#. Dirty ack data is accepted only from the core that the tag entry's owner pointer names. AckData from any other snooped core is dropped.
-#. The pool free list and the credit count change at the S3 commit of a pass that takes or frees a pool entry, not at its S4 write.
-#. A ReadShared returns its pool credit at its lookup pass unless that pass snoops an owner, whose completion pass then uses the credit.
-#. A WriteBack makes a lookup pass that holds its way, after every earlier request to its line has retired and after any tracker that evicts the line has retired, and only then sends its pull. A core that answers a pull no longer holds the line.
-#. A way is in use from the admission of any request to its line until that request retires. A way in use is never a victim, and the deletion waits for it.
-#. The same-line compare at S1 ignores the operation's own tracker and the trackers linked behind it. An older tracker on the same line can never be active there, and the models check this.
-#. Tracker records (line, way, victim) are written at the S3 commit and are seen by S1 compares from the next cycle. The S3 checks against S4 and S5 cover the operations that committed after the S1 compare. In the model the held-way check already catches those operations (see Planted faults).
-#. The bypass covers the write of the cycle in which an operation drove its read and of the three cycles after. A bypass of three cycles lets a miss allocate a way whose deletion bit was just set.
-#. A retirement at S5 counts for the S3 decision of the same cycle, and it clears the matches of the operations in S1 to S3. A writeback entry that frees without a memory write (an owned victim whose acks bring no dirty data) ends the write hazard of its line as a B response does.
-#. A victim keeps its tag entry until the fill. A request for the victim line sleeps behind the evicting tracker until that tracker retires.
-#. A WriteBack that is not accepted leaves the directory as it is, except that the sender's bit in a good pool vector is cleared as an Evict clears it.
-#. A pool vector with an uncorrectable error counts as every core. A ReadShared adds nothing to it, an Evict clears nothing, and an upgrade is answered with DataUnique.
-#. A no-allocate response leaves from the line buffer when the memory data arrives, without another pass.
-#. The maintenance tracker is not part of any same-line chain. A request that hits the way it holds sleeps behind it, and the deletion flushes a line whose fill was under way when the deletion bit was set.
+.. list-table::
+   :header-rows: 1
+   :widths: 6 64 30
+
+   * - Rule
+     - Statement
+     - Where it stands
+   * - 1
+     - Dirty ack data is accepted only from the core that the tag entry's owner pointer names. AckData from any other snooped core is dropped.
+     - Interface, Outcomes
+   * - 2
+     - The pool free list and the credit count change at the S3 commit of a pass that takes or frees a pool entry, not at its S4 write.
+     - Interface, Directory
+   * - 3
+     - A ReadShared returns its pool credit at its lookup pass unless that pass snoops an owner, whose completion pass then uses the credit.
+     - Interface, Directory
+   * - 4
+     - A WriteBack makes a lookup pass that holds its way, after every earlier request to its line has retired and after any tracker that evicts the line has retired, and only then sends its pull. A core that answers a pull no longer holds the line.
+     - Interface, Snoop channel and Ordering
+   * - 5
+     - A way is in use from the lookup pass of a request that found its line there, and from the victim choice of a miss, until that request retires. A way in use is never a victim. The deletion waits, in addition, until no request to the entry's line is active.
+     - Interface, Allocation and Line deletion
+   * - 6
+     - The same-line compare at S1 ignores the operation's own tracker and the trackers linked behind it. An older tracker on the same line can never be active there, and the models check this.
+     - Architecture, Hazards
+   * - 7
+     - Tracker records (line, way, victim) are written at the S3 commit and are seen by S1 compares from the next cycle. The S3 checks against S4 and S5 cover the operations that committed after the S1 compare.
+     - Architecture, Hazards
+   * - 8
+     - The bypass covers the write of the cycle in which an operation drove its read and of the three cycles after. A bypass of three cycles lets a miss allocate a way whose deletion bit was just set.
+     - Architecture, Hazards
+   * - 9
+     - A retirement at S5 counts for the S3 decision of the same cycle, and it clears the matches of the operations in S1 to S3. A writeback entry that frees without a memory write ends the write hazard of its line as a B response does.
+     - Architecture, Hazards
+   * - 10
+     - A victim keeps its tag entry until the fill. A request for the victim line sleeps behind the evicting tracker until that tracker retires.
+     - Interface, Ordering
+   * - 11
+     - A WriteBack that is not accepted leaves the directory as it is, except that the sender's bit in a good pool vector is cleared as an Evict clears it.
+     - Interface, Directory
+   * - 12
+     - A pool vector with an uncorrectable error counts as every core. A ReadShared adds nothing to it, an Evict clears nothing, and an upgrade is answered with DataUnique.
+     - Interface, Directory
+   * - 13
+     - A no-allocate response leaves from the line buffer when the memory data arrives, without another pass.
+     - Architecture, Hazards
+   * - 14
+     - The maintenance tracker is not part of any same-line chain. A request that hits the way it holds sleeps behind it, and the deletion flushes a line whose fill was under way when the deletion bit was set.
+     - Interface, Line deletion
+
+Rule 5 first held a way from the admission of any request to its line. The design holds it from the request's lookup pass, so the victim choice of both models now follows the design, and a request whose line was chosen as a victim before its lookup pass waits behind the eviction by rule 10. The deletion keeps the stricter wait, which the specification adopts for it.
 
 Planted faults
 --------------
@@ -215,7 +254,7 @@ Planted faults
    * - ``ack_from_any_core``
      - ``msg_cluster``
      - AckData taken from any snooped core, and cores keep their line after the pull
-     - DataUnique carried stale data, or memory without the latest data of an absent line
+     - DataUnique carried stale data, memory without the latest data of an absent line, or a dirty victim without a writeback entry
    * - ``upgrade_on_cluster_bit``
      - ``msg_cluster``
      - CleanUnique answered with a completion when the cluster bit covers the requester

@@ -454,18 +454,9 @@ begin
        | (maintenance.state = DeleteFlush & w = DeletedWay);
 end;
 
--- A way is in use from the admission of any request to its line
-function InUse(w: Way; t: Tracker): boolean;
-begin
-  return tags[w].valid
-       & exists u: Tracker do
-           u != t & Active(u) & trackers[u].addr = tags[w].addr
-         end;
-end;
-
 function Eligible(w: Way; t: Tracker): boolean;
 begin
-  return !deleted[w] & !WayHeld(w, t) & !InUse(w, t);
+  return !deleted[w] & !WayHeld(w, t);
 end;
 
 -- Victim, held way and same-line checks made before a tracker's first pass

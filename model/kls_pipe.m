@@ -626,7 +626,7 @@ begin
          end;
 end;
 
--- A way is in use from the admission of any request to its line
+-- A request to the way's line is active
 function InUse(v: View; w: Way; u: Unit): boolean;
 begin
   return v.tags[w].valid
@@ -753,7 +753,7 @@ begin
                  end;
       found := false;
       for k: Way do
-        if !v.deleted[k] & !HeldBy(k, l.unit) & !InUse(v, k, l.unit)
+        if !v.deleted[k] & !HeldBy(k, l.unit)
          & v.tags[k].valid != invalid
          & (!found | k = choice) then
           w := k;

@@ -64,7 +64,7 @@ MODEL_MUTANTS := ack_from_any_core upgrade_on_cluster_bit \
 MODEL_MUTANT_ack_from_any_core_BASE := msg_cluster
 MODEL_MUTANT_ack_from_any_core_EDIT := -e 's/^  return tags\[w\]\.mode = DirOwner & tags\[w\]\.owner = c;$$/  return true;/' \
   -e '/-- a core that has answered the pull no longer holds the line/,+4{/line\.state := I;/d;/undefine line\.data;/d;}'
-MODEL_MUTANT_ack_from_any_core_EXPECT := carried stale data|holds the latest data
+MODEL_MUTANT_ack_from_any_core_EXPECT := carried stale data|holds the latest data|dirty victim without a writeback entry
 
 MODEL_MUTANT_upgrade_on_cluster_bit_BASE := msg_cluster
 MODEL_MUTANT_upgrade_on_cluster_bit_EDIT := -e 's/^          tr\.exact := (tag\.mode = DirOwner/          tr.exact := Covers(w, tr.core) | (tag.mode = DirOwner/'
