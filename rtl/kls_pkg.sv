@@ -155,6 +155,10 @@ package kls_pkg;
     ErrSuspectFull   = 4'd14
   } err_e;
 
+  // Error report sources of a slice, and the width of the count that one cycle drops
+  localparam int unsigned ErrSources = 7;
+  localparam int unsigned ErrDropWidth = $clog2(ErrSources + 1);
+
 
   // Unified request opcodes inside a slice
   typedef enum logic [3:0] {

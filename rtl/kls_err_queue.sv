@@ -1,0 +1,139 @@
+// Error report queue
+module kls_err_queue #(
+    parameter type report_t = logic,
+    parameter int unsigned Sources = 7,
+    parameter int unsigned Depth = 8,
+    localparam int unsigned DropWidth = $clog2(Sources + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Reports, at most one per source and cycle
+    input logic    [Sources-1:0] report_valid_i,
+    input report_t [Sources-1:0] report_i,
+
+    // Oldest report, one per cycle
+    output logic                    valid_o,
+    output report_t                 report_o,
+    output logic    [DropWidth-1:0] dropped_o
+);
+
+  localparam int unsigned PtrWidth = kls_lib_pkg::kls_index_width(Depth);
+  localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned SumWidth = CountWidth + 1;
+  localparam int unsigned ReportWidth = $bits(report_t);
+
+  typedef logic [ReportWidth-1:0] bits_t;
+  typedef logic [SumWidth-1:0] sum_t;
+
+  if (Depth < Sources || (Depth & (Depth - 1)) != 0) begin : gen_depth_check
+    $error("kls_err_queue: depth %0d must be a power of two of at least %0d", Depth, Sources);
+  end
+
+  logic  [   Sources-1:0]               held_valid_q;
+  bits_t [   Sources-1:0]               held_q;
+  bits_t [     Depth-1:0]               slots_q;
+  logic  [  PtrWidth-1:0]               write_ptr_q;
+  logic  [  PtrWidth-1:0]               read_ptr_q;
+  logic  [CountWidth-1:0]               count_q;
+  logic  [ DropWidth-1:0]               dropped_q;
+  logic                                 pop;
+  sum_t                                 free;
+  logic  [   Sources-1:0]               accept;
+  logic  [   Sources-1:0][PtrWidth-1:0] target;
+  sum_t                                 accepted;
+  sum_t                                 offered;
+  logic  [     Depth-1:0]               slot_write;
+  bits_t [     Depth-1:0]               slot_data;
+
+  // Register the reports
+  // The slot choice then starts from flops, because the data error arrives late from the data
+  // array's decoders.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= '0;
+    end else begin
+      held_valid_q <= report_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int source = 0; source < Sources; source++) begin
+      held_q[source] <= bits_t'(report_i[source]);
+    end
+  end
+
+  // Give each held report the next free slot, lower sources first
+  // The head leaves in every cycle, so its slot is free again for this cycle's reports.
+  assign pop  = (count_q != '0);
+  assign free = sum_t'(Depth) - sum_t'(count_q) + sum_t'(pop);
+
+  always_comb begin
+    sum_t rank;
+    rank = '0;
+    offered = '0;
+    for (int source = 0; source < Sources; source++) begin
+      accept[source] = held_valid_q[source] && (rank < free);
+      target[source] = write_ptr_q + PtrWidth'(rank);
+      rank = rank + sum_t'(held_valid_q[source]);
+    end
+    offered  = rank;
+    accepted = (offered < free) ? offered : free;
+  end
+
+  // Steer the accepted reports into their slots
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      slot_write[slot] = 1'b0;
+      slot_data[slot]  = '0;
+      for (int source = 0; source < Sources; source++) begin
+        if (accept[source] && target[source] == PtrWidth'(slot)) begin
+          slot_write[slot] = 1'b1;
+          slot_data[slot]  = slot_data[slot] | held_q[source];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (slot_write[slot]) begin
+        slots_q[slot] <= slot_data[slot];
+      end
+    end
+  end
+
+  // Advance pointers and count, and count the reports that found no slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+      dropped_q   <= '0;
+    end else begin
+      write_ptr_q <= write_ptr_q + PtrWidth'(accepted);
+      read_ptr_q  <= read_ptr_q + PtrWidth'(pop);
+      count_q     <= CountWidth'(sum_t'(count_q) - sum_t'(pop) + accepted);
+      dropped_q   <= DropWidth'(offered - accepted);
+    end
+  end
+
+  assign valid_o   = pop;
+  assign report_o  = report_t'(slots_q[read_ptr_q]);
+  assign dropped_o = dropped_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth)
+  else $error("kls_err_queue: count %0d past depth %0d", count_q, Depth);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == '0 |-> offered == accepted)
+  else $error("kls_err_queue: report dropped by an empty queue");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   offered != accepted |=> 32'(count_q) == Depth)
+  else $error("kls_err_queue: report dropped while a slot was free");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(slot_write) == 32'(accepted))
+  else $error("kls_err_queue: %0d slots written for %0d reports", $countones(slot_write), accepted);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(report_valid_i))
+  else $error("kls_err_queue: unknown report valid");
+`endif
+
+endmodule
