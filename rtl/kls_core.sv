@@ -138,39 +138,35 @@ module kls_core #(
     // Events and errors
     output logic                                        event_valid_o,
     output event_t                                      event_o,
-    output logic                                        error_valid_o,
-    output kls_pkg::err_e                               error_o,
-    output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o,
-    output logic          [kls_pkg::way_width(Cfg)-1:0] error_way_o
+    output logic                                        wdata_error_valid_o,
+    output kls_pkg::err_e                               wdata_error_o,
+    output logic                                        ack_error_valid_o,
+    output kls_pkg::err_e                               ack_error_o,
+    output logic                                        tag_error_valid_o,
+    output kls_pkg::err_e                               tag_error_o,
+    output logic          [kls_pkg::way_width(Cfg)-1:0] tag_error_way_o,
+    output logic                                        data_error_valid_o,
+    output kls_pkg::err_e                               data_error_o,
+    output logic          [kls_pkg::way_width(Cfg)-1:0] data_error_way_o,
+    output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
   `KLS_CORE_TYPES(Cfg)
 
-  issue_t        issue;
-  logic          issue_valid;
-  logic          issue_ready;
-  line_addr_t    cmp_line;
-  set_t          cmp_set;
-  trk_vec_t      cmp_victim;
-  way_mask_t     cmp_held;
-  logic          retire_valid;
-  trk_t          retire_trk;
-  logic          report_valid;
-  report_t       report;
-  logic          s5_valid;
-  trk_t          s5_trk;
-  logic          tracker_error_valid;
-  kls_pkg::err_e tracker_error;
-  logic          ack_error_valid;
-  kls_pkg::err_e ack_error;
-  logic          tag_error_valid;
-  kls_pkg::err_e tag_error;
-  way_t          tag_error_way;
-  logic          data_error_valid;
-  kls_pkg::err_e data_error;
-  way_t          data_error_way;
-  set_t          pipe_error_set;
+  issue_t     issue;
+  logic       issue_valid;
+  logic       issue_ready;
+  line_addr_t cmp_line;
+  set_t       cmp_set;
+  trk_vec_t   cmp_victim;
+  way_mask_t  cmp_held;
+  logic       retire_valid;
+  trk_t       retire_trk;
+  logic       report_valid;
+  report_t    report;
+  logic       s5_valid;
+  trk_t       s5_trk;
 
   kls_tracker #(
       .Cfg          (Cfg),
@@ -242,10 +238,10 @@ module kls_core #(
       .miss_txn_o         (miss_txn_o),
       .miss_trk_o         (miss_trk_o),
       .miss_ready_i       (miss_ready_i),
-      .error_valid_o      (tracker_error_valid),
-      .error_o            (tracker_error),
-      .ack_error_valid_o  (ack_error_valid),
-      .ack_error_o        (ack_error)
+      .error_valid_o      (wdata_error_valid_o),
+      .error_o            (wdata_error_o),
+      .ack_error_valid_o  (ack_error_valid_o),
+      .ack_error_o        (ack_error_o)
   );
 
   kls_tag_pipe #(
@@ -335,85 +331,25 @@ module kls_core #(
       .rsp_trk_o         (rsp_trk_o),
       .event_valid_o     (event_valid_o),
       .event_o           (event_o),
-      .tag_error_valid_o (tag_error_valid),
-      .tag_error_o       (tag_error),
-      .tag_error_way_o   (tag_error_way),
-      .data_error_valid_o(data_error_valid),
-      .data_error_o      (data_error),
-      .data_error_way_o  (data_error_way),
-      .error_set_o       (pipe_error_set)
+      .tag_error_valid_o (tag_error_valid_o),
+      .tag_error_o       (tag_error_o),
+      .tag_error_way_o   (tag_error_way_o),
+      .data_error_valid_o(data_error_valid_o),
+      .data_error_o      (data_error_o),
+      .data_error_way_o  (data_error_way_o),
+      .error_set_o       (error_set_o)
   );
 
   assign retire_valid_o = retire_valid;
-
-  // Merge the error reports, one a cycle
-  // A pass can report a tag error and a data error together, and write-data and ack errors can come
-  // in the same cycle, so errors wait in a short queue. Errors past a full queue are dropped.
-  typedef struct packed {
-    kls_pkg::err_e code;
-    set_t          set;
-    way_t          way;
-  } error_t;
-
-  localparam int unsigned ErrorSources = 4;
-  localparam int unsigned ErrorSlots = 4;
-  localparam int unsigned ErrorCountWidth = $clog2(ErrorSlots + 1);
-
-  error_t      [   ErrorSources-1:0] error_in;
-  logic        [   ErrorSources-1:0] error_in_valid;
-  error_t      [     ErrorSlots-1:0] error_queue_q;
-  logic        [ErrorCountWidth-1:0] error_count_q;
-  error_t      [     ErrorSlots-1:0] error_queue;
-  int unsigned                       error_count;
-
-  assign error_in[0] = '{code: tag_error, set: pipe_error_set, way: tag_error_way};
-  assign error_in[1] = '{code: data_error, set: pipe_error_set, way: data_error_way};
-  assign error_in[2] = '{code: tracker_error, set: '0, way: '0};
-  assign error_in[3] = '{code: ack_error, set: '0, way: '0};
-  assign error_in_valid = {ack_error_valid, tracker_error_valid, data_error_valid, tag_error_valid};
-
-  always_comb begin
-    error_queue = error_queue_q;
-    error_count = 32'(error_count_q);
-
-    // Send the oldest
-    if (error_count != 0) begin
-      for (int unsigned slot = 0; slot + 1 < ErrorSlots; slot++) begin
-        error_queue[slot] = error_queue[slot+1];
-      end
-      error_count--;
-    end
-
-    // Append the new ones
-    for (int unsigned source = 0; source < ErrorSources; source++) begin
-      if (error_in_valid[source] && error_count < ErrorSlots) begin
-        error_queue[error_count] = error_in[source];
-        error_count++;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      error_queue_q <= '0;
-      error_count_q <= '0;
-    end else begin
-      error_queue_q <= error_queue;
-      error_count_q <= ErrorCountWidth'(error_count);
-    end
-  end
-
-  assign error_valid_o = error_count_q != '0;
-  assign error_o = error_queue_q[0].code;
-  assign error_set_o = error_queue_q[0].set;
-  assign error_way_o = error_queue_q[0].way;
 
   logic unused_enable;
   assign unused_enable = enable_i;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(error_count_q) <= ErrorSlots)
-  else $error("kls_core: error queue count %0d", error_count_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {wdata_error_valid_o, ack_error_valid_o, tag_error_valid_o, data_error_valid_o}
+  ))
+  else $error("kls_core: unknown error report valid");
 `endif
 
 endmodule

@@ -102,6 +102,7 @@ module kls_llc #(
   logic [Slices-1:0] maint_ready;
   logic [Slices-1:0] maint_rsp_valid;
   logic [Slices-1:0][63:0] maint_rsp_data;
+  logic [Slices-1:0][kls_pkg::ErrDropWidth-1:0] error_dropped;
 
   // Synchronize reset release
   kls_rst_sync u_rst_sync (
@@ -136,6 +137,7 @@ module kls_llc #(
       .pool_used_i      (pool_used),
       .event_valid_i    (event_valid_o),
       .event_i          (event_o),
+      .error_dropped_i  (error_dropped),
       .maint_valid_o    (maint_valid),
       .maint_cmd_o      (maint_cmd),
       .maint_ready_i    (maint_ready),
@@ -219,7 +221,8 @@ module kls_llc #(
         .axi_r_i           (axi_r_i[slice]),
         .axi_r_ready_o     (axi_r_ready_o[slice]),
         .event_valid_o     (event_valid_o[slice]),
-        .event_o           (event_o[slice])
+        .event_o           (event_o[slice]),
+        .error_dropped_o   (error_dropped[slice])
     );
   end
 

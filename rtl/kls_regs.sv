@@ -4,7 +4,8 @@
 module kls_regs #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
     parameter type event_t = logic,
-    parameter type part_cfg_t = logic
+    parameter type part_cfg_t = logic,
+    localparam int unsigned DropWidth = kls_pkg::ErrDropWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,12 +28,13 @@ module kls_regs #(
 
     // Configuration and status
     output logic                                                 enable_o,
-    output part_cfg_t                                            part_cfg_o   [Cfg.partitions],
+    output part_cfg_t                                            part_cfg_o     [Cfg.partitions],
     input  logic      [Cfg.slices-1:0]                           init_done_i,
     input  logic      [Cfg.slices-1:0][Cfg.partitions-1:0][15:0] occupancy_i,
     input  logic      [Cfg.slices-1:0][Cfg.partitions-1:0][10:0] pool_used_i,
     input  logic      [Cfg.slices-1:0]                           event_valid_i,
     input  event_t    [Cfg.slices-1:0]                           event_i,
+    input  logic      [Cfg.slices-1:0][     DropWidth-1:0]       error_dropped_i,
 
     // Maintenance
     output logic                [Cfg.slices-1:0]       maint_valid_o,
@@ -78,6 +80,7 @@ module kls_regs #(
     RegPartStashPermit,
     RegSliceErr,
     RegSliceErrCount,
+    RegSliceErrDropped,
     RegSliceStatus,
     RegSliceRspLow,
     RegSliceRspHigh,
@@ -159,6 +162,7 @@ module kls_regs #(
   set_t [Slices-1:0] err_set;
   way_t [Slices-1:0] err_way;
   logic [Slices-1:0][ErrCountWidth-1:0] err_count;
+  logic [Slices-1:0][ErrCountWidth-1:0] err_dropped;
   logic [Slices-1:0][Partitions-1:0][31:0] hits;
   logic [Slices-1:0][Partitions-1:0][31:0] misses;
   logic [Slices-1:0][Partitions-1:0][31:0] stashes;
@@ -259,6 +263,7 @@ module kls_regs #(
           12'h000: decode.kind = RegSliceErr;
           12'h004: decode.kind = RegSliceErrCount;
           12'h008: decode.kind = RegSliceStatus;
+          12'h00C: decode.kind = RegSliceErrDropped;
           12'h010: decode.kind = RegSliceRspLow;
           12'h014: decode.kind = RegSliceRspHigh;
           12'h018: decode.kind = RegSliceMaintStatus;
@@ -346,6 +351,7 @@ module kls_regs #(
         read_image[ErrValidBit] = err_valid[decode.slice];
       end
       RegSliceErrCount: read_image[ErrCountWidth-1:0] = err_count[decode.slice];
+      RegSliceErrDropped: read_image[ErrCountWidth-1:0] = err_dropped[decode.slice];
       RegSliceStatus: read_image[0] = init_done_i[decode.slice];
       RegSliceRspLow: if (rsp_valid[decode.slice]) read_image = rsp_data[decode.slice][31:0];
       RegSliceRspHigh: if (rsp_valid[decode.slice]) read_image = rsp_data[decode.slice][63:32];
@@ -491,6 +497,32 @@ module kls_regs #(
         .misses_o       (misses[slice]),
         .stashes_o      (stashes[slice])
     );
+
+    // Count the error reports that the slice dropped
+    // The count is cleared with the log, and the drops of the clearing cycle count after it.
+    logic [DropWidth-1:0] dropped_q;
+    logic [ErrCountWidth:0] dropped_sum;
+    logic [ErrCountWidth-1:0] dropped_count_q;
+
+    assign dropped_sum = {1'b0, dropped_count_q} + (ErrCountWidth + 1)'(dropped_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dropped_q <= '0;
+        dropped_count_q <= '0;
+      end else begin
+        dropped_q <= error_dropped_i[slice];
+        if (clear_log) begin
+          dropped_count_q <= ErrCountWidth'(dropped_q);
+        end else if (dropped_sum[ErrCountWidth]) begin
+          dropped_count_q <= '1;
+        end else begin
+          dropped_count_q <= dropped_sum[ErrCountWidth-1:0];
+        end
+      end
+    end
+
+    assign err_dropped[slice] = dropped_count_q;
 
     // Queue maintenance responses
     assign rsp_pop[slice] = write && decode_q.kind == RegSliceMaintStatus &&

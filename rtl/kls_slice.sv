@@ -86,8 +86,9 @@ module kls_slice #(
     output logic    axi_r_ready_o,
 
     // Events
-    output logic   event_valid_o,
-    output event_t event_o
+    output logic                               event_valid_o,
+    output event_t                             event_o,
+    output logic   [kls_pkg::ErrDropWidth-1:0] error_dropped_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -235,10 +236,17 @@ module kls_slice #(
   // Events and errors
   logic core_event_valid;
   event_t core_event;
-  logic core_error_valid;
-  kls_pkg::err_e core_error;
-  set_t core_error_set;
-  way_t core_error_way;
+  logic wdata_error_valid;
+  kls_pkg::err_e wdata_error;
+  logic ack_error_valid;
+  kls_pkg::err_e ack_error;
+  logic tag_error_valid;
+  kls_pkg::err_e tag_error;
+  way_t tag_error_way;
+  logic data_error_valid;
+  kls_pkg::err_e data_error;
+  way_t data_error_way;
+  set_t pipe_error_set;
   logic core_wdata_ready;
 
   // Ingress
@@ -388,10 +396,17 @@ module kls_slice #(
       .miss_ready_i       (miss_ready),
       .event_valid_o      (core_event_valid),
       .event_o            (core_event),
-      .error_valid_o      (core_error_valid),
-      .error_o            (core_error),
-      .error_set_o        (core_error_set),
-      .error_way_o        (core_error_way)
+      .wdata_error_valid_o(wdata_error_valid),
+      .wdata_error_o      (wdata_error),
+      .ack_error_valid_o  (ack_error_valid),
+      .ack_error_o        (ack_error),
+      .tag_error_valid_o  (tag_error_valid),
+      .tag_error_o        (tag_error),
+      .tag_error_way_o    (tag_error_way),
+      .data_error_valid_o (data_error_valid),
+      .data_error_o       (data_error),
+      .data_error_way_o   (data_error_way),
+      .error_set_o        (pipe_error_set)
   );
 
   // Data array
@@ -631,7 +646,55 @@ module kls_slice #(
   // Sharer pool not built yet
   assign pool_used_o = '0;
 
-  // Merge errors and commits into the event port
+  // Queue the error reports of every unit
+  typedef struct packed {
+    kls_pkg::err_e code;
+    set_t          set;
+    way_t          way;
+  } error_report_t;
+
+  localparam int unsigned ErrorSources = kls_pkg::ErrSources;
+  localparam int unsigned ErrorDepth = 8;
+
+  logic          [ErrorSources-1:0] error_valid;
+  error_report_t [ErrorSources-1:0] error_report;
+  logic                             queued_error_valid;
+  error_report_t                    queued_error;
+
+  assign error_valid = {
+    ingress_error_valid,
+    mem_error_valid,
+    dir_error_valid,
+    ack_error_valid,
+    wdata_error_valid,
+    data_error_valid,
+    tag_error_valid
+  };
+  assign error_report = {
+    error_report_t'{code: ingress_error, set: '0, way: '0},
+    error_report_t'{code: mem_error, set: '0, way: '0},
+    error_report_t'{code: dir_error, set: '0, way: '0},
+    error_report_t'{code: ack_error, set: '0, way: '0},
+    error_report_t'{code: wdata_error, set: '0, way: '0},
+    error_report_t'{code: data_error, set: pipe_error_set, way: data_error_way},
+    error_report_t'{code: tag_error, set: pipe_error_set, way: tag_error_way}
+  };
+
+  kls_err_queue #(
+      .report_t(error_report_t),
+      .Sources (ErrorSources),
+      .Depth   (ErrorDepth)
+  ) u_err_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .report_valid_i(error_valid),
+      .report_i      (error_report),
+      .valid_o       (queued_error_valid),
+      .report_o      (queued_error),
+      .dropped_o     (error_dropped_o)
+  );
+
+  // Merge the oldest error and the commits into the event port
   event_t event_d;
 
   always_comb begin
@@ -642,16 +705,13 @@ module kls_slice #(
     if (!init_done_q && init_done) begin
       event_d.kind = kls_pkg::EvInitDone;
     end
-    if (core_error_valid) begin
-      event_d.err = core_error;
-      event_d.err_set = core_error_set;
-      event_d.err_way = core_error_way;
-    end else if (mem_error_valid) begin
-      event_d.err = mem_error;
-    end else if (dir_error_valid) begin
-      event_d.err = dir_error;
-    end else if (ingress_error_valid) begin
-      event_d.err = ingress_error;
+    event_d.err = kls_pkg::ErrNone;
+    event_d.err_set = '0;
+    event_d.err_way = '0;
+    if (queued_error_valid) begin
+      event_d.err = queued_error.code;
+      event_d.err_set = queued_error.set;
+      event_d.err_way = queued_error.way;
     end
   end
 
@@ -667,13 +727,9 @@ module kls_slice #(
   assign event_o = event_d;
 
 `ifndef SYNTHESIS
-  // Errors from several units in one cycle would lose all but one
-  a_one_error_per_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {core_error_valid, mem_error_valid, dir_error_valid, ingress_error_valid}
-  ))
-  else $error("kls_slice: more than one error report in a cycle");
-
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   queued_error_valid |-> queued_error.code != kls_pkg::ErrNone)
+  else $error("kls_slice: queued error report without a code");
 `endif
 
 endmodule

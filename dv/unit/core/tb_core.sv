@@ -175,10 +175,17 @@ module tb_core;
   logic miss_ready;
   logic event_valid;
   event_t event_record;
-  logic error_valid;
-  kls_pkg::err_e error_code;
+  logic wdata_error_valid;
+  kls_pkg::err_e wdata_error;
+  logic ack_error_valid;
+  kls_pkg::err_e ack_error;
+  logic tag_error_valid;
+  kls_pkg::err_e tag_error;
+  way_t tag_error_way;
+  logic data_error_valid;
+  kls_pkg::err_e data_error;
+  way_t data_error_way;
   set_t error_set;
-  way_t error_way;
 
   kls_core #(
       .Cfg         (Cfg),
@@ -296,10 +303,17 @@ module tb_core;
       .miss_ready_i       (miss_ready),
       .event_valid_o      (event_valid),
       .event_o            (event_record),
-      .error_valid_o      (error_valid),
-      .error_o            (error_code),
-      .error_set_o        (error_set),
-      .error_way_o        (error_way)
+      .wdata_error_valid_o(wdata_error_valid),
+      .wdata_error_o      (wdata_error),
+      .ack_error_valid_o  (ack_error_valid),
+      .ack_error_o        (ack_error),
+      .tag_error_valid_o  (tag_error_valid),
+      .tag_error_o        (tag_error),
+      .tag_error_way_o    (tag_error_way),
+      .data_error_valid_o (data_error_valid),
+      .data_error_o       (data_error),
+      .data_error_way_o   (data_error_way),
+      .error_set_o        (error_set)
   );
 
   // Knobs of the current test
@@ -1434,11 +1448,17 @@ module tb_core;
     if (event_valid) begin
       take_event(event_record);
     end
-    if (error_valid) begin
-      error_log.push_back('{code: error_code, set: error_set, way: error_way});
-      errors_seen++;
-      check(errors_seen <= errors_expected, $sformatf(
-            "unexpected error %s at set %0d way %0d", error_code.name(), error_set, error_way));
+    if (tag_error_valid) begin
+      log_error(tag_error, error_set, tag_error_way);
+    end
+    if (data_error_valid) begin
+      log_error(data_error, error_set, data_error_way);
+    end
+    if (wdata_error_valid) begin
+      log_error(wdata_error, '0, '0);
+    end
+    if (ack_error_valid) begin
+      log_error(ack_error, '0, '0);
     end
 
     // Cores take their messages and make traffic
@@ -2150,6 +2170,14 @@ module tb_core;
       .data_i (map_plain),
       .check_o(map_check)
   );
+
+  // Log an error report of the core, several of which can come in one cycle
+  function automatic void log_error(kls_pkg::err_e code, set_t set, way_t way);
+    error_log.push_back('{code: code, set: set, way: way});
+    errors_seen++;
+    check(errors_seen <= errors_expected, $sformatf(
+          "unexpected error %s at set %0d way %0d", code.name(), set, way));
+  endfunction
 
   // Look for a logged error
   function automatic bit error_logged(kls_pkg::err_e code, int unsigned set, int unsigned way);

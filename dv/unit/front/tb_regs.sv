@@ -12,6 +12,7 @@ module tb_regs #(
   localparam int unsigned Slices = Cfg.slices;
   localparam int unsigned Partitions = Cfg.partitions;
   localparam int unsigned RspDepth = 4;
+  localparam int unsigned DropWidth = kls_pkg::ErrDropWidth;
   localparam longint unsigned WatchdogCycles = 600_000;
 
   // Register kinds of the map
@@ -66,6 +67,7 @@ module tb_regs #(
   logic                [Slices-1:0][Partitions-1:0][10:0] pool_used;
   logic                [Slices-1:0]                       event_valid;
   event_t              [Slices-1:0]                       events;
+  logic                [Slices-1:0][ DropWidth-1:0]       error_dropped;
   logic                [Slices-1:0]                       maint_valid;
   kls_pkg::maint_cmd_t                                    maint_cmd;
   logic                [Slices-1:0]                       maint_ready;
@@ -97,6 +99,7 @@ module tb_regs #(
       .pool_used_i      (pool_used),
       .event_valid_i    (event_valid),
       .event_i          (events),
+      .error_dropped_i  (error_dropped),
       .maint_valid_o    (maint_valid),
       .maint_cmd_o      (maint_cmd),
       .maint_ready_i    (maint_ready),
@@ -201,6 +204,7 @@ module tb_regs #(
       add(base + 16'h000, $sformatf("SLICE%0d_ERR", slice), KindErr, '0, '0);
       add(base + 16'h004, $sformatf("SLICE%0d_ERR_COUNT", slice), KindRo, '0, '0);
       add(base + 16'h008, $sformatf("SLICE%0d_STATUS", slice), KindLive, '0, '0);
+      add(base + 16'h00C, $sformatf("SLICE%0d_ERR_DROPPED", slice), KindRo, '0, '0);
       add(base + 16'h010, $sformatf("SLICE%0d_MAINT_RSP_LO", slice), KindRo, '0, '0);
       add(base + 16'h014, $sformatf("SLICE%0d_MAINT_RSP_HI", slice), KindRo, '0, '0);
       add(base + 16'h018, $sformatf("SLICE%0d_MAINT_STATUS", slice), KindMaintStatus, '0, '0);
@@ -238,6 +242,7 @@ module tb_regs #(
   function automatic void idle_inputs();
     event_valid = '0;
     events = '0;
+    error_dropped = '0;
     maint_ready = '0;
     maint_rsp_valid = '0;
     maint_rsp_data = '0;
@@ -704,6 +709,95 @@ module tb_regs #(
     end_case();
   endtask
 
+  // Drive drop counts for a number of cycles and add them to the expected counts
+  task automatic drive_drops(int unsigned cycles, int unsigned least, int unsigned most,
+                             inout longint unsigned expected[Slices]);
+    for (int step_index = 0; step_index < cycles; step_index++) begin
+      @(negedge clk);
+      for (int slice = 0; slice < Slices; slice++) begin
+        error_dropped[slice] = DropWidth'($urandom_range(most, least));
+        expected[slice] += longint'(error_dropped[slice]);
+      end
+    end
+    @(negedge clk);
+    error_dropped = '0;
+  endtask
+
+  function automatic logic [31:0] saturated(longint unsigned count);
+    return (count > 64'h0000_FFFF) ? 32'h0000_FFFF : 32'(count);
+  endfunction
+
+  // Dropped error counts add up, saturate, survive reads and clear with the log
+  task automatic case_dropped_errors();
+    longint unsigned expected[Slices];
+    logic [15:0] err_addr;
+    begin_case("dropped error counts");
+    reset_dut();
+    for (int slice = 0; slice < Slices; slice++) begin
+      expected[slice] = 0;
+    end
+
+    // Sum random drops of every slice, and read twice
+    drive_drops(300, 0, (1 << DropWidth) - 1, expected);
+    repeat (2) @(negedge clk);
+    for (int round = 0; round < 2; round++) begin
+      for (int slice = 0; slice < Slices; slice++) begin
+        expect_read(16'h100C + 16'(4096 * slice), saturated(expected[slice]), "ERR_DROPPED");
+      end
+    end
+    check(expected[0] > 300, "too few drops driven");
+
+    // Writes leave it, and clearing one slice's log clears only that count
+    apb_write(16'h100C, 32'hFFFF_FFFF);
+    expect_read(16'h100C, saturated(expected[0]), "ERR_DROPPED after a write");
+    apb_write(16'h1000, 32'h8000_0000, 4'h7);
+    expect_read(16'h100C, saturated(expected[0]), "ERR_DROPPED after a clear without its strobe");
+    apb_write(16'h1000, 32'h8000_0000);
+    expected[0] = 0;
+    for (int slice = 0; slice < Slices; slice++) begin
+      expect_read(16'h100C + 16'(4096 * slice), saturated(expected[slice]),
+                  "ERR_DROPPED after clearing the log of slice 0");
+    end
+
+    // Drops in the clearing cycle count after the clear
+    err_addr = 16'h1000 + 16'(4096 * (Slices - 1));
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = err_addr;
+    pwdata = 32'h8000_0000;
+    pstrb = 4'hF;
+    error_dropped[Slices-1] = DropWidth'(5);
+    @(negedge clk);
+    penable = 1'b1;
+    idle_inputs();
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_read(err_addr + 16'hC, 32'd5, "ERR_DROPPED after clearing with drops");
+
+    // The count stops at its maximum
+    for (int slice = 0; slice < Slices; slice++) begin
+      apb_write(16'h1000 + 16'(4096 * slice), 32'h8000_0000);
+      expected[slice] = 0;
+    end
+    drive_drops(65535 / ((1 << DropWidth) - 1) + 20, (1 << DropWidth) - 1, (1 << DropWidth) - 1,
+                expected);
+    repeat (2) @(negedge clk);
+    for (int slice = 0; slice < Slices; slice++) begin
+      check(expected[slice] > 64'h0000_FFFF, "too few drops to saturate");
+      expect_read(16'h100C + 16'(4096 * slice), 32'h0000_FFFF, "ERR_DROPPED at its maximum");
+    end
+    drive_drops(10, 1, (1 << DropWidth) - 1, expected);
+    repeat (2) @(negedge clk);
+    expect_read(16'h100C, 32'h0000_FFFF, "ERR_DROPPED after more drops at its maximum");
+    end_case();
+  endtask
+
   // Slice models answer commands after a delay
   always @(negedge clk) begin
     if (rst_n && slice_auto) begin
@@ -881,6 +975,7 @@ module tb_regs #(
           for (int slice = 0; slice < Slices; slice++) begin
             event_valid[slice] = 1'b1;
             events[slice] = random_event();
+            error_dropped[slice] = DropWidth'($urandom);
           end
         end
       end
@@ -923,6 +1018,7 @@ module tb_regs #(
     case_live_inputs();
     case_counters();
     case_error_log();
+    case_dropped_errors();
     case_maintenance();
     case_reset();
     $display("tb_regs: %0d passed, %0d failed", cases_passed, cases_failed);
