@@ -413,6 +413,13 @@ ErrSuspectFull      14     suspect table full, error dropped
 
 Malformed input never hangs the slice: it is dropped and logged.
 
+Several units of a slice can report errors in the same cycle. The slice queues every report of a
+cycle, with its set and way, and sends the queued reports on the event port one per cycle, oldest
+first. Reports of the same cycle are queued in the order tag, data, write data, ack, directory,
+memory, ingress, so the reports of one unit keep their order. The queue holds eight reports. A
+report that arrives while it is full is dropped and counted in the slice's ``SLICE_ERR_DROPPED``
+register, which the register map document describes (section Slice status).
+
 Line deletion
 ~~~~~~~~~~~~~
 

@@ -359,8 +359,8 @@ Each slice has the block below.
      - ``VALID``
      - W1C
      - 0
-     - An error has been logged. Writing 1 clears the whole log, ``SLICE_ERR_COUNT``
-       included.
+     - An error has been logged. Writing 1 clears the whole log, ``SLICE_ERR_COUNT`` and
+       ``SLICE_ERR_DROPPED`` included.
    * - ``0x004``
      - ``SLICE_ERR_COUNT``
      - 15:0
@@ -375,6 +375,14 @@ Each slice has the block below.
      - RO
      - 0
      - Same as the slice's bit of ``STATUS``.
+   * - ``0x00C``
+     - ``SLICE_ERR_DROPPED``
+     - 15:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Error reports that the slice dropped because its error queue was full, since the log was
+       cleared. Stops at ``0xFFFF``.
    * - ``0x010``
      - ``SLICE_MAINT_RSP_LO``
      - 31:0
@@ -462,9 +470,16 @@ set and way of the first error after it was cleared and counts every error. Writ
 ``SLICE_ERR.VALID`` clears the log. An error that arrives in the cycle of the clear is logged
 as the new first error with a count of 1.
 
+A slice queues its error reports before they reach the event port (interface specification,
+section Errors). A report that finds the queue full is neither sent nor logged, and it is counted
+in ``SLICE_ERR_DROPPED`` instead of ``SLICE_ERR_COUNT``. While ``SLICE_ERR_DROPPED`` reads zero,
+no report since the last clear has been lost. Reading either count leaves it unchanged. Both are
+cleared with the log, and drops in the cycle of the clear are counted after it, as errors are.
+
 Every error also sets the slice's bit of ``IRQ_STATUS``. The interrupt output is high while
 ``CTRL.IRQ_ENABLE`` is set and any bit of ``IRQ_STATUS`` is set, one cycle after either. An error
-that arrives in the cycle in which its bit is cleared leaves the bit set.
+that arrives in the cycle in which its bit is cleared leaves the bit set. A dropped report sets no
+bit itself, but the reports that filled the queue do.
 
 .. list-table::
    :header-rows: 1

@@ -125,6 +125,10 @@
 #define KLS_SLICE_STATUS(slice)         (KLS_SLICE_BASE(slice) + 0x008u)
 #define KLS_SLICE_STATUS_INIT_DONE      0x00000001u
 
+/* Error reports dropped by a full error queue, cleared with SLICE_ERR */
+#define KLS_SLICE_ERR_DROPPED(slice)    (KLS_SLICE_BASE(slice) + 0x00Cu)
+#define KLS_SLICE_ERR_DROPPED_MASK      0x0000FFFFu
+
 #define KLS_SLICE_MAINT_RSP_LO(slice)   (KLS_SLICE_BASE(slice) + 0x010u)
 #define KLS_SLICE_MAINT_RSP_HI(slice)   (KLS_SLICE_BASE(slice) + 0x014u)
 #define KLS_MAINT_RSP_HI_NOT_SERVED     0x80000000u
