@@ -28,6 +28,12 @@ module kls_line_buf #(
     input logic [   kls_pkg::LineWidth-1:0] ack_data_i,
     input logic [kls_pkg::BeatsPerLine-1:0] ack_poison_i,
 
+    // Lines forwarded from writeback entries
+    input logic                             fwd_valid_i,
+    input logic [         TrackerWidth-1:0] fwd_trk_i,
+    input logic [   kls_pkg::LineWidth-1:0] fwd_data_i,
+    input logic [kls_pkg::BeatsPerLine-1:0] fwd_poison_i,
+
     // Read ports
     input  logic [         TrackerWidth-1:0] pipe_trk_i,
     output logic [   kls_pkg::LineWidth-1:0] pipe_data_o,
@@ -63,6 +69,10 @@ module kls_line_buf #(
   trk_t                                                          ack_trk_q;
   beats_t                                                        ack_data_q;
   poison_t                                                       ack_poison_q;
+  logic                                                          forward_valid_q;
+  trk_t                                                          forward_trk_q;
+  beats_t                                                        forward_data_q;
+  poison_t                                                       forward_poison_q;
 
   // Buffers
   logic        [Trackers-1:0][Beats-1:0][kls_pkg::BeatWidth-1:0] data_q;
@@ -71,13 +81,15 @@ module kls_line_buf #(
   // Stage each source for one cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rbeat_valid_q <= 1'b0;
-      wdata_valid_q <= 1'b0;
-      ack_valid_q   <= 1'b0;
+      rbeat_valid_q   <= 1'b0;
+      wdata_valid_q   <= 1'b0;
+      ack_valid_q     <= 1'b0;
+      forward_valid_q <= 1'b0;
     end else begin
-      rbeat_valid_q <= rbeat_valid_i;
-      wdata_valid_q <= wdata_valid_i;
-      ack_valid_q   <= ack_valid_i;
+      rbeat_valid_q   <= rbeat_valid_i;
+      wdata_valid_q   <= wdata_valid_i;
+      ack_valid_q     <= ack_valid_i;
+      forward_valid_q <= fwd_valid_i;
     end
   end
 
@@ -98,10 +110,16 @@ module kls_line_buf #(
       ack_data_q   <= ack_data_i;
       ack_poison_q <= ack_poison_i;
     end
+    if (fwd_valid_i) begin
+      forward_trk_q    <= fwd_trk_i;
+      forward_data_q   <= fwd_data_i;
+      forward_poison_q <= fwd_poison_i;
+    end
   end
 
   // Write staged data beat by beat
-  // Ack data overrides pulled data, which overrides a memory beat, when they meet on one line.
+  // Ack data overrides pulled data, which overrides a memory beat, when they meet on one line. A
+  // forwarded line replaces a memory read, so it never meets a memory beat or ack data.
   always_ff @(posedge clk_i) begin
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       for (int unsigned beat = 0; beat < Beats; beat++) begin
@@ -111,6 +129,9 @@ module kls_line_buf #(
         end else if (wdata_valid_q && wdata_trk_q == trk_t'(tracker)) begin
           data_q[tracker][beat]   <= wdata_q[beat];
           poison_q[tracker][beat] <= wpoison_q[beat];
+        end else if (forward_valid_q && forward_trk_q == trk_t'(tracker)) begin
+          data_q[tracker][beat]   <= forward_data_q[beat];
+          poison_q[tracker][beat] <= forward_poison_q[beat];
         end else if (rbeat_valid_q && rbeat_trk_q == trk_t'(tracker) &&
                      rbeat_index_q == beat_index_t'(beat)) begin
           data_q[tracker][beat]   <= rbeat_data_q;
@@ -145,7 +166,7 @@ module kls_line_buf #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rbeat_valid_i, wdata_valid_i, ack_valid_i}
+      {rbeat_valid_i, wdata_valid_i, ack_valid_i, fwd_valid_i}
   ))
   else $error("kls_line_buf: unknown write valid");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -158,6 +179,13 @@ module kls_line_buf #(
   else $error("kls_line_buf: write data for tracker %0d", wdata_trk_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack_valid_i |-> 32'(ack_trk_i) < Trackers)
   else $error("kls_line_buf: ack data for tracker %0d", ack_trk_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_valid_i |-> 32'(fwd_trk_i) < Trackers)
+  else $error("kls_line_buf: forwarded line for tracker %0d", fwd_trk_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   forward_valid_q |-> !(rbeat_valid_q && rbeat_trk_q == forward_trk_q) &&
+                   !(wdata_valid_q && wdata_trk_q == forward_trk_q) &&
+                   !(ack_valid_q && ack_trk_q == forward_trk_q))
+  else $error("kls_line_buf: forwarded line meets another write of tracker %0d", forward_trk_q);
 `endif
 
 endmodule

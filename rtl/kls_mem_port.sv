@@ -21,6 +21,7 @@ module kls_mem_port #(
     input  logic                     mem_rd_valid_i,
     input  logic [ TrackerWidth-1:0] mem_rd_trk_i,
     input  logic [LineAddrWidth-1:0] mem_rd_addr_i,
+    input  logic                     mem_rd_fwd_i,
     output logic                     mem_rd_done_valid_o,
     output logic [ TrackerWidth-1:0] mem_rd_done_trk_o,
     output logic                     mem_rd_done_error_o,
@@ -31,6 +32,14 @@ module kls_mem_port #(
     output logic [    BeatIndexWidth-1:0] rbeat_index_o,
     output logic [kls_pkg::BeatWidth-1:0] rbeat_data_o,
     output logic                          rbeat_poison_o,
+
+    // Lines forwarded from writeback entries
+    output logic                             fwd_valid_o,
+    output logic [         TrackerWidth-1:0] fwd_trk_o,
+    output logic [   kls_pkg::LineWidth-1:0] fwd_data_o,
+    output logic [kls_pkg::BeatsPerLine-1:0] fwd_poison_o,
+    output logic                             fwd_done_valid_o,
+    output logic [         TrackerWidth-1:0] fwd_done_trk_o,
 
     // Writeback reservation
     output logic                     wb_avail_evict_o,
@@ -110,6 +119,9 @@ module kls_mem_port #(
 
   // A beat sent to the line buffer is readable two cycles after it is presented.
   localparam int unsigned DoneDelay = 3;
+
+  // Cycles from the writeback-entry compare at S1 to the forwarded read at S4
+  localparam int unsigned CompareLead = 3;
 
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
 
@@ -383,12 +395,14 @@ module kls_mem_port #(
   logic                               read_full;
   logic                               read_empty;
   logic      [$clog2(Trackers+1)-1:0] read_count;
+  logic                               read_request;
   logic                               ar_load;
   logic                               ar_valid_q;
   axi_ar_t                            ar_q;
 
   assign read_push.tracker = mem_rd_trk_i;
   assign read_push.addr    = mem_rd_addr_i;
+  assign read_request      = mem_rd_valid_i && !mem_rd_fwd_i;
 
   kls_fifo #(
       .T    (read_req_t),
@@ -396,7 +410,7 @@ module kls_mem_port #(
   ) u_read_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(mem_rd_valid_i),
+      .push_valid_i(read_request),
       .push_ready_o(read_ready),
       .push_data_i (read_push),
       .pop_valid_o (read_valid),
@@ -525,6 +539,55 @@ module kls_mem_port #(
   assign mem_rd_done_trk_o   = done_trk_q[DoneDelay-1];
   assign mem_rd_done_error_o = done_error_q[DoneDelay-1];
 
+  // Copy a line from its writeback entry
+  // The entry was in use at the S1 compare. Its data changes only after it frees, is reserved
+  // again at S3 and takes victim data at S5, which lands at the end of this cycle at the earliest.
+  logic    forward;
+  logic    forward_valid_q;
+  trk_t    forward_trk_q;
+  line_t   forward_data_q;
+  poison_t forward_poison_q;
+
+  assign forward = mem_rd_valid_i && mem_rd_fwd_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_valid_q <= 1'b0;
+    end else begin
+      forward_valid_q <= forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (forward) begin
+      forward_trk_q    <= mem_rd_trk_i;
+      forward_data_q   <= wb_rd_data_o;
+      forward_poison_q <= wb_rd_poison_o;
+    end
+  end
+
+  assign fwd_valid_o  = forward_valid_q;
+  assign fwd_trk_o    = forward_trk_q;
+  assign fwd_data_o   = forward_data_q;
+  assign fwd_poison_o = forward_poison_q;
+
+  // Report the forwarded line once it is readable
+  logic [DoneDelay-1:0] forward_done_q;
+  trk_t [DoneDelay-1:0] forward_done_trk_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_done_q     <= '0;
+      forward_done_trk_q <= '0;
+    end else begin
+      forward_done_q     <= {forward_done_q[DoneDelay-2:0], forward};
+      forward_done_trk_q <= {forward_done_trk_q[DoneDelay-2:0], mem_rd_trk_i};
+    end
+  end
+
+  assign fwd_done_valid_o = forward_done_q[DoneDelay-1];
+  assign fwd_done_trk_o   = forward_done_trk_q[DoneDelay-1];
+
   // Report bus errors
   // A write and a read error can arrive together, so each kind waits in its own flag and the
   // port sends one per cycle. Errors of one kind that arrive faster than that merge.
@@ -575,8 +638,29 @@ module kls_mem_port #(
       if (r_done) begin
         read_open_q[r_trk] <= 1'b0;
       end
-      if (mem_rd_valid_i) begin
+      if (read_request) begin
         read_open_q[mem_rd_trk_i] <= 1'b1;
+      end
+    end
+  end
+
+  // Cycles since each entry's data last changed
+  int unsigned data_age[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        data_age[entry] <= CompareLead;
+      end
+    end else begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if ((wb_fill_valid_i && wb_fill_idx_i == wb_idx_t'(entry)) ||
+            (wb_lb_valid_i && wb_lb_idx_i == wb_idx_t'(entry)) ||
+            (wb_ack_valid_i && wb_ack_idx_i == wb_idx_t'(entry))) begin
+          data_age[entry] <= 0;
+        end else if (data_age[entry] < CompareLead) begin
+          data_age[entry] <= data_age[entry] + 1;
+        end
       end
     end
   end
@@ -634,6 +718,18 @@ module kls_mem_port #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    mem_rd_valid_i |-> read_ready && !read_open_q[mem_rd_trk_i])
   else $error("kls_mem_port: second read for tracker %0d", mem_rd_trk_i);
+
+  // Forwarded data is the data seen by the compare
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   forward |-> data_age[wb_rd_idx_i] >= CompareLead)
+  else
+    $error(
+        "kls_mem_port: line %h forwarded from entry %0d, whose data changed since the compare",
+        mem_rd_addr_i,
+        wb_rd_idx_i
+    );
+  assert property (@(posedge clk_i) disable iff (!rst_ni) forward |-> !$isunknown(wb_rd_idx_i))
+  else $error("kls_mem_port: forward from an unknown entry");
 
   // Queue bounds
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> w_queue_ready)

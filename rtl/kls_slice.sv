@@ -144,6 +144,13 @@ module kls_slice #(
   logic mem_rd_valid;
   trk_t mem_rd_trk;
   line_addr_t mem_rd_addr;
+  logic mem_rd_fwd;
+  logic fwd_valid;
+  trk_t fwd_trk;
+  line_t fwd_data;
+  poison_t fwd_poison;
+  logic fwd_done_valid;
+  trk_t fwd_done_trk;
   logic mem_rd_done_valid;
   trk_t mem_rd_done_trk;
   logic mem_rd_done_error;
@@ -320,6 +327,9 @@ module kls_slice #(
       .mem_rd_valid_o     (mem_rd_valid),
       .mem_rd_trk_o       (mem_rd_trk),
       .mem_rd_addr_o      (mem_rd_addr),
+      .mem_rd_fwd_o       (mem_rd_fwd),
+      .fwd_done_valid_i   (fwd_done_valid),
+      .fwd_done_trk_i     (fwd_done_trk),
       .mem_rd_done_valid_i(mem_rd_done_valid),
       .mem_rd_done_trk_i  (mem_rd_done_trk),
       .mem_rd_done_error_i(mem_rd_done_error),
@@ -436,6 +446,10 @@ module kls_slice #(
       .ack_trk_i     (lb_ack_trk),
       .ack_data_i    (lb_ack_data),
       .ack_poison_i  (lb_ack_poison),
+      .fwd_valid_i   (fwd_valid),
+      .fwd_trk_i     (fwd_trk),
+      .fwd_data_i    (fwd_data),
+      .fwd_poison_i  (fwd_poison),
       .pipe_trk_i    (lb_pipe_trk),
       .pipe_data_o   (lb_pipe_data),
       .pipe_poison_o (lb_pipe_poison),
@@ -461,6 +475,7 @@ module kls_slice #(
       .mem_rd_valid_i     (mem_rd_valid),
       .mem_rd_trk_i       (mem_rd_trk),
       .mem_rd_addr_i      (mem_rd_addr),
+      .mem_rd_fwd_i       (mem_rd_fwd),
       .mem_rd_done_valid_o(mem_rd_done_valid),
       .mem_rd_done_trk_o  (mem_rd_done_trk),
       .mem_rd_done_error_o(mem_rd_done_error),
@@ -469,6 +484,12 @@ module kls_slice #(
       .rbeat_index_o      (rbeat_index),
       .rbeat_data_o       (rbeat_data),
       .rbeat_poison_o     (rbeat_poison),
+      .fwd_valid_o        (fwd_valid),
+      .fwd_trk_o          (fwd_trk),
+      .fwd_data_o         (fwd_data),
+      .fwd_poison_o       (fwd_poison),
+      .fwd_done_valid_o   (fwd_done_valid),
+      .fwd_done_trk_o     (fwd_done_trk),
       .wb_avail_evict_o   (wb_avail_evict),
       .wb_avail_other_o   (wb_avail_other),
       .wb_alloc_valid_i   (wb_alloc_valid),

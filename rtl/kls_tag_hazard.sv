@@ -16,6 +16,7 @@ module kls_tag_hazard #(
     input logic [            Stages-1:0][  kls_pkg::tracker_width(Cfg)-1:0] stage_tracker_i,
     input logic [Cfg.pending_writes-1:0]                                    pending_i,
     input logic                                                             wb_hit_i,
+    input logic                                                             forward_i,
     input logic                                                             wb_freed_i,
 
     // Resources the pass needs and what is free
@@ -78,13 +79,15 @@ module kls_tag_hazard #(
     if (lookup_i && hazard_tracker) begin
       outcome_o = kls_core_pkg::OutSleep;
       sleep_o   = kls_core_pkg::SlpTracker;
-    end else if (lookup_i && hazard_pending) begin
+    end else if (lookup_i && hazard_pending && !forward_i) begin
+      // A read that finds its line in a writeback entry takes the data from there, and the
+      // entry's write is issued only after the pending one, so the pending write needs no wait.
       outcome_o = kls_core_pkg::OutSleep;
       sleep_o   = kls_core_pkg::SlpPending;
-    end else if (lookup_i && wb_hit_i && wb_freed_i) begin
+    end else if (lookup_i && wb_hit_i && !forward_i && wb_freed_i) begin
       // An entry freed since S1 may have been this line's, and its wake-up is gone.
       outcome_o = kls_core_pkg::OutRetry;
-    end else if (lookup_i && wb_hit_i) begin
+    end else if (lookup_i && wb_hit_i && !forward_i) begin
       outcome_o = kls_core_pkg::OutSleep;
       sleep_o   = kls_core_pkg::SlpWbHit;
     end else if (!fill_i && data_rsp_i && !data_avail_i) begin

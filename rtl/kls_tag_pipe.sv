@@ -59,6 +59,7 @@ Cfg.ways, Cfg.partitions
     output logic                                               mem_rd_valid_o,
     output logic [            kls_pkg::tracker_width(Cfg)-1:0] mem_rd_trk_o,
     output logic [          kls_pkg::line_addr_width(Cfg)-1:0] mem_rd_addr_o,
+    output logic                                               mem_rd_fwd_o,
     input  logic                                               wb_avail_evict_i,
     input  logic                                               wb_avail_other_i,
     output logic                                               wb_alloc_valid_o,
@@ -152,6 +153,7 @@ Cfg.ways, Cfg.partitions
     trk_vec_t  victim_match;
     way_mask_t held;
     logic      wb_hit;
+    wb_idx_t   wb_idx;
     pw_vec_t   pending;
     logic      wb_freed;
   } s2_t;
@@ -164,6 +166,8 @@ Cfg.ways, Cfg.partitions
     trk_vec_t  victim_match;
     way_mask_t held;
     logic      wb_hit;
+    logic      forward;
+    wb_idx_t   wb_idx;
     pw_vec_t   pending;
     logic      wb_freed;
     set_row_t  row;
@@ -187,6 +191,8 @@ Cfg.ways, Cfg.partitions
     logic                da_we;
     way_t                da_way;
     logic                mem_read;
+    logic                forward;
+    wb_idx_t             forward_idx;
     logic                snoop;
     kls_pkg::snp_op_e    snoop_op;
     line_addr_t          snoop_addr;
@@ -298,6 +304,7 @@ Cfg.ways, Cfg.partitions
     s2_d.victim_match = trk_cmp_victim_i & ~retire_mask;
     s2_d.held = trk_cmp_held_i;
     s2_d.wb_hit = cmp_wb_hit_i;
+    s2_d.wb_idx = cmp_wb_idx_i;
     s2_d.pending = cmp_pw_vec_i & ~pw_done_mask;
     s2_d.wb_freed = wb_freed_i;
   end
@@ -359,6 +366,10 @@ Cfg.ways, Cfg.partitions
     s3_d.victim_match = s2_q.victim_match & ~retire_mask;
     s3_d.held = s2_q.held;
     s3_d.wb_hit = s2_q.wb_hit;
+    // Mark reads that take a missed line from a writeback entry
+    s3_d.forward = s2_q.wb_hit && s2_q.op.pass == kls_pkg::PassLookup &&
+        s2_q.op.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique, kls_pkg::ReqCleanUnique};
+    s3_d.wb_idx = s2_q.wb_idx;
     s3_d.pending = s2_q.pending & ~pw_done_mask;
     s3_d.wb_freed = s2_q.wb_freed || wb_freed_i;
     s3_d.row = bypassed;
@@ -562,6 +573,7 @@ Cfg.ways, Cfg.partitions
       .stage_tracker_i({w1_hold_q.tracker, s5_q.hold.tracker, s4_q.hold.tracker}),
       .pending_i(s3_q.pending & ~pw_done_mask),
       .wb_hit_i(s3_q.wb_hit),
+      .forward_i(s3_q.forward),
       .wb_freed_i(s3_q.wb_freed || wb_freed_i),
       .data_rsp_i(data_rsp),
       .comp_rsp_i(comp_rsp),
@@ -686,6 +698,8 @@ Cfg.ways, Cfg.partitions
 
     // Memory read and snoops
     s4_d.mem_read = commit_lookup && alloc;
+    s4_d.forward = s3_q.forward;
+    s4_d.forward_idx = s3_q.wb_idx;
     if (commit_lookup && snoop) begin
       s4_d.snoop = 1'b1;
       s4_d.snoop_op = snoop_op;
@@ -785,6 +799,8 @@ Cfg.ways, Cfg.partitions
   assign mem_rd_valid_o = s4_q.valid && s4_q.mem_read;
   assign mem_rd_trk_o = s4_q.op.tracker;
   assign mem_rd_addr_o = s4_q.op.addr;
+  assign mem_rd_fwd_o = s4_q.forward;
+  assign wb_rd_idx_o = s4_q.forward_idx;
 
   assign snp_send_valid_o = s4_q.valid && s4_q.snoop;
   assign snp_send_op_o = s4_q.snoop_op;
@@ -914,10 +930,8 @@ Cfg.ways, Cfg.partitions
     s5_poison_q <= s4_poison_q;
   end
 
-  assign wb_rd_idx_o = '0;
-
   logic unused_inputs;
-  assign unused_inputs = ^{cmp_wb_idx_i, wb_rd_data_i, wb_rd_poison_i, written.poison};
+  assign unused_inputs = ^{wb_rd_data_i, wb_rd_poison_i, written.poison};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hits) || !s3_q.valid)

@@ -60,6 +60,8 @@ module kls_tracker #(
     input  logic                                               mem_rd_done_valid_i,
     input  logic [            kls_pkg::tracker_width(Cfg)-1:0] mem_rd_done_trk_i,
     input  logic                                               mem_rd_done_error_i,
+    input  logic                                               fwd_done_valid_i,
+    input  logic [            kls_pkg::tracker_width(Cfg)-1:0] fwd_done_trk_i,
     output logic                                               wb_lb_valid_o,
     output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_lb_idx_o,
     output logic [            kls_pkg::tracker_width(Cfg)-1:0] wb_lb_trk_o,
@@ -593,7 +595,8 @@ module kls_tracker #(
         entry.s5_wait = 1'b0;
         entry.victim_filled = 1'b1;
       end
-      if (mem_rd_done_valid_i && mem_rd_done_trk_i == self) begin
+      if ((mem_rd_done_valid_i && mem_rd_done_trk_i == self) ||
+          (fwd_done_valid_i && fwd_done_trk_i == self)) begin
         entry.mem_wait = 1'b0;
       end
       if (acks_done_valid_i && acks_done_trk_i == self) begin
@@ -847,6 +850,11 @@ module kls_tracker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_rd_done_valid_i |-> trk_q[mem_rd_done_trk_i].mem_wait)
   else $error("kls_tracker: memory data for tracker %0d not waiting", mem_rd_done_trk_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fwd_done_valid_i |-> trk_q[fwd_done_trk_i].mem_wait &&
+      !(mem_rd_done_valid_i && mem_rd_done_trk_i == fwd_done_trk_i))
+  else $error("kls_tracker: forwarded line for tracker %0d not waiting", fwd_done_trk_i);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       acks_done_valid_i |-> trk_q[acks_done_trk_i].snoop_wait)
