@@ -27,6 +27,10 @@ module tb;
     trk_t    ack_trk;
     line_t   ack_data;
     poison_t ack_poison;
+    logic    fwd_valid;
+    trk_t    fwd_trk;
+    line_t   fwd_data;
+    poison_t fwd_poison;
   } writes_t;
 
   logic clk;
@@ -60,6 +64,10 @@ module tb;
       .ack_trk_i     (drive.ack_trk),
       .ack_data_i    (drive.ack_data),
       .ack_poison_i  (drive.ack_poison),
+      .fwd_valid_i   (drive.fwd_valid),
+      .fwd_trk_i     (drive.fwd_trk),
+      .fwd_data_i    (drive.fwd_data),
+      .fwd_poison_i  (drive.fwd_poison),
       .pipe_trk_i    (pipe_trk),
       .pipe_data_o   (pipe_data),
       .pipe_poison_o (pipe_poison),
@@ -116,6 +124,7 @@ module tb;
   int unsigned                                     failed_checks;
   int unsigned                                     same_tracker_cycles;
   int unsigned                                     triple_cycles;
+  int unsigned                                     forward_cycles;
 
   function automatic writes_t no_writes();
     writes_t writes;
@@ -132,11 +141,21 @@ module tb;
     writes.ack_trk      = '0;
     writes.ack_data     = '0;
     writes.ack_poison   = '0;
+    writes.fwd_valid    = 1'b0;
+    writes.fwd_trk      = '0;
+    writes.fwd_data     = '0;
+    writes.fwd_poison   = '0;
     return writes;
   endfunction
 
-  // Apply one cycle of writes in the documented order: memory beat, pulled data, ack data
+  // Apply one cycle of writes in the documented order: memory beat, pulled data, ack data. A
+  // forwarded line never shares its tracker with another source.
   function automatic void apply(writes_t writes);
+    if (writes.fwd_valid) begin
+      model_data[writes.fwd_trk]   = writes.fwd_data;
+      model_poison[writes.fwd_trk] = writes.fwd_poison;
+      model_known[writes.fwd_trk]  = '1;
+    end
     if (writes.rbeat_valid) begin
       model_data[writes.rbeat_trk][writes.rbeat_index]   = writes.rbeat_data;
       model_poison[writes.rbeat_trk][writes.rbeat_index] = writes.rbeat_poison;
@@ -201,6 +220,15 @@ module tb;
     writes.ack_trk      = random_tracker();
     writes.ack_data     = random_line();
     writes.ack_poison   = poison_t'(random_below(16));
+    writes.fwd_valid    = random_below(100) < percent;
+    writes.fwd_trk      = random_tracker();
+    writes.fwd_data     = random_line();
+    writes.fwd_poison   = poison_t'(random_below(16));
+    if ((writes.rbeat_valid && writes.rbeat_trk == writes.fwd_trk) ||
+        (writes.wdata_valid && writes.wdata_trk == writes.fwd_trk) ||
+        (writes.ack_valid && writes.ack_trk == writes.fwd_trk)) begin
+      writes.fwd_valid = 1'b0;
+    end
     return writes;
   endfunction
 
@@ -222,6 +250,9 @@ module tb;
     check_port("wb", wb_trk, wb_data, wb_poison);
     if (writes.rbeat_valid && writes.wdata_valid && writes.ack_valid) begin
       triple_cycles++;
+    end
+    if (writes.fwd_valid && writes.rbeat_valid && writes.wdata_valid && writes.ack_valid) begin
+      forward_cycles++;
     end
     if ((writes.rbeat_valid && writes.wdata_valid && writes.rbeat_trk == writes.wdata_trk) ||
         (writes.rbeat_valid && writes.ack_valid && writes.rbeat_trk == writes.ack_trk) ||
@@ -246,6 +277,7 @@ module tb;
     failed_checks = 0;
     same_tracker_cycles = 0;
     triple_cycles = 0;
+    forward_cycles = 0;
     drive = no_writes();
     in_flight[0] = no_writes();
     in_flight[1] = no_writes();
@@ -298,9 +330,32 @@ module tb;
           writes.ack_trk   = base;
         end
       endcase
+      writes.fwd_valid = 1'b0;
       step(writes);
       step(no_writes());
       step(no_writes());
+    end
+
+    // Forwarded lines beside the three other sources, then back to back on one tracker
+    $display("tb_kls_line_buf: forwarded lines");
+    for (int unsigned round = 0; round < 32; round++) begin
+      trk_t base;
+      base = trk_t'(random_below(Trackers - 3));
+      writes = random_writes(100);
+      writes.rbeat_trk = base;
+      writes.wdata_trk = base + trk_t'(1);
+      writes.ack_trk = base + trk_t'(2);
+      writes.fwd_valid = 1'b1;
+      writes.fwd_trk = base + trk_t'(3);
+      step(writes);
+    end
+    for (int unsigned round = 0; round < 8; round++) begin
+      writes = no_writes();
+      writes.fwd_valid = 1'b1;
+      writes.fwd_trk = 7;
+      writes.fwd_data = random_line();
+      writes.fwd_poison = poison_t'(random_below(16));
+      step(writes);
     end
 
     // Back-to-back writes to one tracker from each source in turn
@@ -312,6 +367,7 @@ module tb;
       writes.ack_trk = 5;
       writes.wdata_valid = (round % 3) == 0;
       writes.ack_valid = (round % 3) == 1;
+      writes.fwd_valid = 1'b0;
       step(writes);
     end
 
@@ -342,7 +398,9 @@ module tb;
     $display("tb_kls_line_buf: %0d cycles with all three sources, %0d with two on one tracker",
              triple_cycles, same_tracker_cycles);
     checks++;
-    if (triple_cycles == 0 || same_tracker_cycles == 0) begin
+    $display("tb_kls_line_buf: %0d cycles with a forwarded line beside all three sources",
+             forward_cycles);
+    if (triple_cycles == 0 || same_tracker_cycles == 0 || forward_cycles == 0) begin
       failed_checks++;
       $display("ERROR: the stimulus never wrote from several sources at once");
     end

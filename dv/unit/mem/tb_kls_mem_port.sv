@@ -22,6 +22,7 @@ module tb;
   localparam int unsigned ReadTrackers = 40;
   localparam int unsigned CopyTrackers = Trackers - ReadTrackers;
   localparam int unsigned DoneLatency = 3;
+  localparam int unsigned CompareLead = 3;
   localparam int unsigned WatchdogCycles = 200000;
 
   typedef enum int {
@@ -68,6 +69,7 @@ module tb;
     int           copy_tracker;
     int           copy_ready;
     int           last_event;
+    int           commit_cycle;
   } entry_t;
 
   typedef struct packed {
@@ -104,12 +106,26 @@ module tb;
     int         accept_cycle;
   } aw_record_t;
 
+  typedef struct packed {
+    int      due;
+    trk_t    tracker;
+    line_t   data;
+    poison_t poison;
+  } forward_expect_t;
+
   // DUT ports
   logic clk;
   logic rst_n;
   logic mem_rd_valid;
   trk_t mem_rd_trk;
   line_addr_t mem_rd_addr;
+  logic mem_rd_fwd;
+  logic fwd_valid;
+  trk_t fwd_trk;
+  line_t fwd_data;
+  poison_t fwd_poison;
+  logic fwd_done_valid;
+  trk_t fwd_done_trk;
   logic mem_rd_done_valid;
   trk_t mem_rd_done_trk;
   logic mem_rd_done_error;
@@ -177,6 +193,7 @@ module tb;
   trk_t lb_pipe_trk;
   line_t lb_pipe_data;
   poison_t lb_pipe_poison;
+  trk_t lb_out_trk;
   line_t lb_out_data;
   poison_t lb_out_poison;
 
@@ -193,6 +210,7 @@ module tb;
       .mem_rd_valid_i     (mem_rd_valid),
       .mem_rd_trk_i       (mem_rd_trk),
       .mem_rd_addr_i      (mem_rd_addr),
+      .mem_rd_fwd_i       (mem_rd_fwd),
       .mem_rd_done_valid_o(mem_rd_done_valid),
       .mem_rd_done_trk_o  (mem_rd_done_trk),
       .mem_rd_done_error_o(mem_rd_done_error),
@@ -201,6 +219,12 @@ module tb;
       .rbeat_index_o      (rbeat_index),
       .rbeat_data_o       (rbeat_data),
       .rbeat_poison_o     (rbeat_poison),
+      .fwd_valid_o        (fwd_valid),
+      .fwd_trk_o          (fwd_trk),
+      .fwd_data_o         (fwd_data),
+      .fwd_poison_o       (fwd_poison),
+      .fwd_done_valid_o   (fwd_done_valid),
+      .fwd_done_trk_o     (fwd_done_trk),
       .wb_avail_evict_o   (wb_avail_evict),
       .wb_avail_other_o   (wb_avail_other),
       .wb_alloc_valid_i   (wb_alloc_valid),
@@ -271,10 +295,14 @@ module tb;
       .ack_trk_i     ('0),
       .ack_data_i    ('0),
       .ack_poison_i  ('0),
+      .fwd_valid_i   (fwd_valid),
+      .fwd_trk_i     (fwd_trk),
+      .fwd_data_i    (fwd_data),
+      .fwd_poison_i  (fwd_poison),
       .pipe_trk_i    (lb_pipe_trk),
       .pipe_data_o   (lb_pipe_data),
       .pipe_poison_o (lb_pipe_poison),
-      .out_trk_i     ('0),
+      .out_trk_i     (lb_out_trk),
       .out_data_o    (lb_out_data),
       .out_poison_o  (lb_out_poison),
       .wb_trk_i      (lb_trk),
@@ -356,78 +384,87 @@ module tb;
   endfunction
 
   // Memory model settings
-  int unsigned              ar_ready_percent;
-  int unsigned              aw_ready_percent;
-  int unsigned              w_ready_percent;
-  int                       read_latency_min;
-  int                       read_latency_max;
-  int                       write_latency_min;
-  int                       write_latency_max;
-  logic                     hold_b;
+  int unsigned                 ar_ready_percent;
+  int unsigned                 aw_ready_percent;
+  int unsigned                 w_ready_percent;
+  int                          read_latency_min;
+  int                          read_latency_max;
+  int                          write_latency_min;
+  int                          write_latency_max;
+  logic                        hold_b;
 
   // Memory model state
-  read_job_t                read_jobs             [           $];
-  write_rsp_t               write_rsps            [           $];
-  aw_record_t               aw_records            [           $];
-  beat_t                    w_beats               [           $];
-  logic                     w_users               [           $];
-  int                       w_bursts_done;
-  aw_record_t               pending_model         [     Pending];
-  logic                     pending_valid         [     Pending];
-  logic                     aw_shown;
-  logic         [      5:0] b_id;
-  logic                     b_error_now;
-  read_job_t                r_job;
-  int                       r_job_index;
-  line_t                    r_line;
-  int                       b_index;
+  read_job_t                   read_jobs             [           $];
+  write_rsp_t                  write_rsps            [           $];
+  aw_record_t                  aw_records            [           $];
+  beat_t                       w_beats               [           $];
+  logic                        w_users               [           $];
+  int                          w_bursts_done;
+  aw_record_t                  pending_model         [     Pending];
+  logic                        pending_valid         [     Pending];
+  logic                        aw_shown;
+  logic            [      5:0] b_id;
+  logic                        b_error_now;
+  read_job_t                   r_job;
+  int                          r_job_index;
+  line_t                       r_line;
+  int                          b_index;
 
   // Pipe-side state
-  plan_t                    evict_plans           [           $];
-  plan_t                    other_plans           [           $];
-  line_addr_t               read_requests         [           $];
-  entry_t                   entries               [     Entries];
-  logic                     read_busy             [ReadTrackers];
-  line_addr_t               read_addr             [ReadTrackers];
-  line_t                    read_expect           [ReadTrackers];
-  logic         [Beats-1:0] read_expect_poison    [ReadTrackers];
-  logic                     copy_busy             [CopyTrackers];
-  int                       write_order           [           $];
-  int                       aw_order              [           $];
-  done_t                    done_expect           [           $];
-  beat_expect_t             beat_expect           [           $];
-  int                       sequence_count;
-  logic                     release_holds;
-  logic                     release_write;
-  logic                     expect_pw_done;
-  logic                     forced_cmp_valid;
-  line_addr_t               forced_cmp_addr;
-  pw_idx_t                  expect_pw_idx;
+  plan_t                       evict_plans           [           $];
+  plan_t                       other_plans           [           $];
+  line_addr_t                  read_requests         [           $];
+  line_addr_t                  forward_requests      [           $];
+  logic                        read_forwarded        [ReadTrackers];
+  forward_expect_t             forward_expect        [           $];
+  done_t                       forward_done_expect   [           $];
+  entry_t                      entries               [     Entries];
+  logic                        read_busy             [ReadTrackers];
+  line_addr_t                  read_addr             [ReadTrackers];
+  line_t                       read_expect           [ReadTrackers];
+  logic            [Beats-1:0] read_expect_poison    [ReadTrackers];
+  logic                        copy_busy             [CopyTrackers];
+  int                          write_order           [           $];
+  int                          aw_order              [           $];
+  done_t                       done_expect           [           $];
+  beat_expect_t                beat_expect           [           $];
+  int                          sequence_count;
+  logic                        release_holds;
+  logic                        release_write;
+  logic                        expect_pw_done;
+  logic                        forced_cmp_valid;
+  line_addr_t                  forced_cmp_addr;
+  pw_idx_t                     expect_pw_idx;
 
   // Counters
-  int unsigned              checks;
-  int unsigned              failed_checks;
-  int unsigned              failures;
-  int unsigned              frees_total;
-  int unsigned              freed_pulses;
-  int unsigned              write_errors_injected;
-  int unsigned              read_errors_injected;
-  int unsigned              write_errors_reported;
-  int unsigned              read_errors_reported;
-  int unsigned              aw_count;
-  int unsigned              w_beat_count;
-  int unsigned              ar_count;
-  int unsigned              reads_done;
-  int unsigned              writes_done;
-  int unsigned              cmp_hits_checked;
-  int unsigned              pw_hits_checked;
-  int unsigned              forwards_checked;
-  int unsigned              multi_hits_checked;
-  int unsigned              max_pending;
-  int unsigned              pending_full_cycles;
-  int unsigned              ar_gap_max;
-  int                       last_ar_cycle;
-  logic                     ar_gap_armed;
+  int unsigned                 checks;
+  int unsigned                 failed_checks;
+  int unsigned                 failures;
+  int unsigned                 frees_total;
+  int unsigned                 freed_pulses;
+  int unsigned                 write_errors_injected;
+  int unsigned                 read_errors_injected;
+  int unsigned                 write_errors_reported;
+  int unsigned                 read_errors_reported;
+  int unsigned                 aw_count;
+  int unsigned                 w_beat_count;
+  int unsigned                 ar_count;
+  int unsigned                 reads_done;
+  int unsigned                 writes_done;
+  int unsigned                 cmp_hits_checked;
+  int unsigned                 pw_hits_checked;
+  int unsigned                 forwards_checked;
+  int unsigned                 forwards_issued;
+  int unsigned                 forwards_done;
+  int unsigned                 forwards_writing;
+  int unsigned                 forwards_pending;
+  int unsigned                 forwards_as_reads;
+  int unsigned                 multi_hits_checked;
+  int unsigned                 max_pending;
+  int unsigned                 pending_full_cycles;
+  int unsigned                 ar_gap_max;
+  int                          last_ar_cycle;
+  logic                        ar_gap_armed;
 
   function automatic void fail(string message);
     failures++;
@@ -505,7 +542,8 @@ module tb;
       end
     end
     return evict_plans.size() == 0 && other_plans.size() == 0 && read_requests.size() == 0 &&
-        pending_count() == 0 && done_expect.size() == 0 && write_rsps.size() == 0 &&
+        forward_requests.size() == 0 && forward_expect.size() == 0 &&
+        forward_done_expect.size() == 0 && pending_count() == 0 && done_expect.size() == 0 && write_rsps.size() == 0 &&
         !error_valid && frees_total == freed_pulses;
   endfunction
 
@@ -598,6 +636,7 @@ module tb;
     mem_rd_valid    = 1'b0;
     mem_rd_trk      = '0;
     mem_rd_addr     = '0;
+    mem_rd_fwd      = 1'b0;
     wb_alloc_valid  = 1'b0;
     wb_alloc_evict  = 1'b0;
     wb_alloc_addr   = '0;
@@ -623,27 +662,32 @@ module tb;
 
   // One clock cycle of the whole testbench
   task automatic step();
-    logic         hit_expect;
-    wb_idx_t      idx_expect;
-    pw_vec_t      vec_expect;
-    int           alloc_entry;
-    int           fill_entry;
-    int           ack_entry;
-    int           copy_entry;
-    int           stage_entry;
-    int           commit_entry;
-    int           read_tracker;
-    int           free_now;
-    logic         done_now;
-    done_t        done_item;
-    logic         beat_now;
-    beat_expect_t beat_item;
-    logic         ar_fire;
-    logic         aw_fire;
-    logic         w_fire;
-    logic         r_fire;
-    logic         b_fire;
-    int           probe;
+    logic            hit_expect;
+    wb_idx_t         idx_expect;
+    pw_vec_t         vec_expect;
+    int              alloc_entry;
+    int              fill_entry;
+    int              ack_entry;
+    int              copy_entry;
+    int              stage_entry;
+    int              commit_entry;
+    int              read_tracker;
+    int              forward_entry;
+    int              free_now;
+    logic            forward_now;
+    forward_expect_t forward_item;
+    logic            forward_done_now;
+    done_t           forward_done_item;
+    logic            done_now;
+    done_t           done_item;
+    logic            beat_now;
+    beat_expect_t    beat_item;
+    logic            ar_fire;
+    logic            aw_fire;
+    logic            w_fire;
+    logic            r_fire;
+    logic            b_fire;
+    int              probe;
 
     @(negedge clk);
     cycle++;
@@ -712,6 +756,38 @@ module tb;
         beat_now,
         beat_item.tracker,
         beat_item.index
+        ));
+
+    forward_now = forward_expect.size() != 0 && forward_expect[0].due == cycle;
+    if (forward_now) begin
+      forward_item = forward_expect.pop_front();
+    end
+    check(
+        fwd_valid == forward_now &&
+          (!forward_now || (fwd_trk == forward_item.tracker && fwd_data == forward_item.data &&
+                            fwd_poison == forward_item.poison)),
+        $sformatf(
+        "forwarded line %b tracker %0d poison %b, expected %b tracker %0d poison %b",
+        fwd_valid,
+        fwd_trk,
+        fwd_poison,
+        forward_now,
+        forward_item.tracker,
+        forward_item.poison
+        ));
+    forward_done_now = forward_done_expect.size() != 0 && forward_done_expect[0].due == cycle;
+    if (forward_done_now) begin
+      forward_done_item = forward_done_expect.pop_front();
+    end
+    check(
+        fwd_done_valid == forward_done_now &&
+            (!forward_done_now || fwd_done_trk == forward_done_item.tracker),
+        $sformatf(
+        "forward done %b/%0d, expected %b/%0d",
+        fwd_done_valid,
+        fwd_done_trk,
+        forward_done_now,
+        forward_done_item.tracker
         ));
 
     // A newly presented write address must match the commit order and name a free ID
@@ -900,6 +976,53 @@ module tb;
       mem_rd_addr  = read_requests[0];
     end
 
+    // Pipe side: forward a line from the newest entry that holds it
+    // The pipe compares three cycles before it forwards and never forwards from a reserved entry,
+    // so the compare must have seen the entry committed.
+    forward_entry = -1;
+    if (read_tracker < 0 && forward_requests.size() != 0) begin
+      logic held;
+      held = 1'b0;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (entries[entry].state != EntryFree &&
+            entries[entry].plan.addr == forward_requests[0]) begin
+          if (entries[entry].state == EntryHeld ||
+              cycle <= entries[entry].commit_cycle + CompareLead) begin
+            held = 1'b1;
+          end else if (forward_entry < 0 || entries[entry].age > entries[forward_entry].age) begin
+            forward_entry = entry;
+          end
+        end
+      end
+      foreach (evict_plans[index]) begin
+        held |= evict_plans[index].addr == forward_requests[0];
+      end
+      foreach (other_plans[index]) begin
+        held |= other_plans[index].addr == forward_requests[0];
+      end
+      if (held) begin
+        forward_entry = -1;
+      end else if (forward_entry < 0) begin
+        forwards_as_reads++;
+        read_requests.push_back(forward_requests.pop_front());
+      end
+    end
+    if (forward_entry >= 0) begin
+      for (int tracker = 0; tracker < ReadTrackers; tracker++) begin
+        if (read_tracker < 0 && !read_busy[tracker]) begin
+          read_tracker = tracker;
+        end
+      end
+      if (read_tracker < 0) begin
+        forward_entry = -1;
+      end else begin
+        mem_rd_valid = 1'b1;
+        mem_rd_fwd   = 1'b1;
+        mem_rd_trk   = trk_t'(read_tracker);
+        mem_rd_addr  = forward_requests[0];
+      end
+    end
+
     // Pipe side: compare and forward probes
     case (random_below(
         3
@@ -918,8 +1041,14 @@ module tb;
       cmp_addr = forced_cmp_addr;
     end
     wb_rd_idx = wb_idx_t'(random_below(Entries));
+    if (forward_entry >= 0) begin
+      wb_rd_idx = wb_idx_t'(forward_entry);
+    end
     if (done_now) begin
       lb_pipe_trk = done_item.tracker;
+    end
+    if (forward_done_now) begin
+      lb_out_trk = forward_done_item.tracker;
     end
 
     // Check same-cycle outputs
@@ -960,6 +1089,19 @@ module tb;
             ));
       read_busy[probe] = 1'b0;
       reads_done++;
+    end
+    if (forward_done_now) begin
+      probe = int'(forward_done_item.tracker);
+      check(lb_out_data == read_expect[probe] && lb_out_poison == read_expect_poison[probe],
+            $sformatf(
+            "line buffer of tracker %0d at forward done: poison %b, expected %b",
+            probe,
+            lb_out_poison,
+            read_expect_poison[probe]
+            ));
+      read_busy[probe] = 1'b0;
+      read_forwarded[probe] = 1'b0;
+      forwards_done++;
     end
     if (wb_alloc_valid) begin
       check(entries[alloc_entry].state == EntryFree, $sformatf(
@@ -1059,7 +1201,7 @@ module tb;
             axi_ar.addr[6:0] == 7'd0,
           "AR burst fields");
       check(
-          32'(axi_ar.id) < ReadTrackers && read_busy[axi_ar.id] &&
+          32'(axi_ar.id) < ReadTrackers && read_busy[axi_ar.id] && !read_forwarded[axi_ar.id] &&
             read_addr[axi_ar.id] == axi_ar.addr[Cfg.addr_width-1:7],
           $sformatf(
           "AR ID %0d line %h does not match a read", axi_ar.id, axi_ar.addr[Cfg.addr_width-1:7]));
@@ -1087,12 +1229,34 @@ module tb;
         read_jobs[r_job_index].beat++;
       end
     end
-    if (mem_rd_valid) begin
+    if (mem_rd_valid && !mem_rd_fwd) begin
       read_busy[read_tracker] = 1'b1;
       read_addr[read_tracker] = mem_rd_addr;
       read_expect[read_tracker] = memory_line(mem_rd_addr);
       read_expect_poison[read_tracker] = bad_read.exists(mem_rd_addr) ? bad_read[mem_rd_addr] : '0;
       void'(read_requests.pop_front());
+    end
+    if (mem_rd_fwd) begin
+      read_busy[read_tracker] = 1'b1;
+      read_forwarded[read_tracker] = 1'b1;
+      read_addr[read_tracker] = mem_rd_addr;
+      read_expect[read_tracker] = entry_line(forward_entry);
+      read_expect_poison[read_tracker] = entry_poison(forward_entry);
+      forward_expect.push_back('{due: cycle + 1, tracker: trk_t'(read_tracker),
+                               data: entry_line(forward_entry),
+                               poison: entry_poison(forward_entry)});
+      forward_done_expect.push_back('{due: cycle + DoneLatency, tracker: trk_t'(read_tracker),
+                                    error: 1'b0});
+      forwards_issued++;
+      if (entries[forward_entry].state == EntryWriting) begin
+        forwards_writing++;
+      end
+      for (int index = 0; index < Pending; index++) begin
+        if (pending_valid[index] && pending_model[index].addr == mem_rd_addr) begin
+          forwards_pending++;
+        end
+      end
+      void'(forward_requests.pop_front());
     end
 
     // Entry data in staged order: victim data, line copy, then ack data
@@ -1121,6 +1285,7 @@ module tb;
       copy_busy[entries[stage_entry].copy_tracker] = 1'b1;
     end
     if (commit_entry >= 0) begin
+      entries[commit_entry].commit_cycle = cycle;
       if (wb_commit_write) begin
         entries[commit_entry].state = EntryQueued;
         write_order.push_back(commit_entry);
@@ -1219,6 +1384,11 @@ module tb;
     cmp_hits_checked = 0;
     pw_hits_checked = 0;
     forwards_checked = 0;
+    forwards_issued = 0;
+    forwards_done = 0;
+    forwards_writing = 0;
+    forwards_pending = 0;
+    forwards_as_reads = 0;
     max_pending = 0;
     pending_full_cycles = 0;
     ar_gap_max = 0;
@@ -1245,6 +1415,7 @@ module tb;
     end
     for (int tracker = 0; tracker < ReadTrackers; tracker++) begin
       read_busy[tracker] = 1'b0;
+      read_forwarded[tracker] = 1'b0;
     end
     for (int tracker = 0; tracker < CopyTrackers; tracker++) begin
       copy_busy[tracker] = 1'b0;
@@ -1254,6 +1425,7 @@ module tb;
     cmp_addr = '0;
     wb_rd_idx = '0;
     lb_pipe_trk = '0;
+    lb_out_trk = '0;
     axi_ar_ready = 1'b0;
     axi_aw_ready = 1'b0;
     axi_w_ready = 1'b0;
@@ -1432,6 +1604,51 @@ module tb;
     end
     drain("same-line pairs", 8000);
 
+    // Reads forwarded from entries waiting for AW, in a W burst, and behind a pending write
+    $display("tb_kls_mem_port: forwarding");
+    baseline = forwards_issued;
+    set_memory(100, 0, 0, 4, 12, 2, 8);
+    for (int index = 0; index < 10; index++) begin
+      line = random_addr();
+      push_plan(new_plan(index % 3 != 0, line));
+      forward_requests.push_back(line);
+    end
+    run(200);
+    check(forwards_issued - baseline == 10, $sformatf(
+          "%0d of 10 reads forwarded from entries waiting for AW", forwards_issued - baseline));
+    set_memory(100, 100, 100, 4, 12, 2, 8);
+    drain("forwarding before AW", 2000);
+    baseline = forwards_writing;
+    set_memory(100, 100, 15, 4, 12, 2, 8);
+    for (int index = 0; index < 40; index++) begin
+      line = random_addr();
+      push_plan(new_plan(1'b1, line));
+      run(random_range(6, 30));
+      forward_requests.push_back(line);
+    end
+    drain("forwarding during W", 8000);
+    check(forwards_writing > baseline, "no read was forwarded from an entry in its W burst");
+    baseline = forwards_pending;
+    for (int index = 0; index < 8; index++) begin
+      hold_b = 1'b1;
+      set_memory(100, 100, 100, 4, 12, 2, 8);
+      line = random_addr();
+      push_plan(new_plan(1'b1, line));
+      run(20);
+      set_memory(100, 0, 0, 4, 12, 2, 8);
+      push_plan(new_plan(1'b1, line));
+      run(10);
+      forward_requests.push_back(line);
+      run(10);
+      hold_b = 1'b0;
+      set_memory(100, 100, 100, 4, 12, 2, 8);
+      drain("forwarding behind a pending write", 2000);
+    end
+    check(forwards_pending - baseline == 8, $sformatf(
+          "%0d of 8 reads forwarded from the newer entry of a line with a pending write",
+          forwards_pending - baseline
+          ));
+
     // Streaming writes keep the write channel busy
     $display("tb_kls_mem_port: streaming writes");
     set_memory(100, 100, 100, 4, 12, 150, 150);
@@ -1466,6 +1683,11 @@ module tb;
               bad_read[line] = 4'(random_below(15) + 1);
             end
             read_requests.push_back(line);
+            if (chance(40)) begin
+              plan = new_plan(1'b1, random_addr());
+              push_plan(plan);
+              forward_requests.push_back(plan.addr);
+            end
           end
           1: begin
             plan = new_plan(1'b0, random_addr());
@@ -1503,11 +1725,16 @@ module tb;
         cmp_hits_checked > 1000 && pw_hits_checked > 1000 && forwards_checked > 1000 &&
           multi_hits_checked > 8,
         "too few compare or forwarding hits were checked");
+    check(forwards_done == forwards_issued && forwards_issued > 200, $sformatf(
+          "%0d of %0d forwarded reads done", forwards_done, forwards_issued));
     $display("tb_kls_mem_port: %0d reads, %0d writes, %0d entries freed, %0d cycles", reads_done,
              writes_done, frees_total, cycle);
     $display(
         "tb_kls_mem_port: %0d entry hits (%0d of a line in two entries), %0d pending hits, %0d forwards checked",
         cmp_hits_checked, multi_hits_checked, pw_hits_checked, forwards_checked);
+    $display(
+        "tb_kls_mem_port: %0d reads forwarded (%0d during W, %0d beside a pending write), %0d sent to memory after the entry freed",
+        forwards_issued, forwards_writing, forwards_pending, forwards_as_reads);
     $display("tb_kls_mem_port: errors injected %0d write, %0d read; %0d cycles with the table full",
              write_errors_injected, read_errors_injected, pending_full_cycles);
     $display("tb_kls_mem_port: %0d passed, %0d failed", checks - failed_checks, failed_checks);
