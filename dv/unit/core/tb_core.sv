@@ -102,6 +102,9 @@ module tb_core;
   logic mem_rd_valid;
   trk_t mem_rd_trk;
   line_addr_t mem_rd_addr;
+  logic mem_rd_fwd;
+  logic fwd_done_valid;
+  trk_t fwd_done_trk;
   logic mem_rd_done_valid;
   trk_t mem_rd_done_trk;
   logic wb_avail_evict;
@@ -218,6 +221,9 @@ module tb_core;
       .mem_rd_valid_o     (mem_rd_valid),
       .mem_rd_trk_o       (mem_rd_trk),
       .mem_rd_addr_o      (mem_rd_addr),
+      .mem_rd_fwd_o       (mem_rd_fwd),
+      .fwd_done_valid_i   (fwd_done_valid),
+      .fwd_done_trk_i     (fwd_done_trk),
       .mem_rd_done_valid_i(mem_rd_done_valid),
       .mem_rd_done_trk_i  (mem_rd_done_trk),
       .mem_rd_done_error_i(1'b0),
@@ -313,6 +319,10 @@ module tb_core;
   int unsigned snoop_ready_percent;
   int unsigned ack_delay_max;
   int unsigned mem_interval;
+  int unsigned write_delay_max;
+  bit hold_writes;
+  int unsigned forwards_seen;
+  int unsigned serial_next;
   longint unsigned last_read_due;
   longint unsigned first_read;
   longint unsigned last_line_read;
@@ -471,7 +481,9 @@ module tb_core;
     bit committed;
     bit evict;
     bit acked;
+    int unsigned serial;
     line_addr_t addr;
+    line_addr_t data_addr;
     line_t data;
   } wb_entry_t;
 
@@ -502,6 +514,7 @@ module tb_core;
   pending_write_t pending_writes[PendingWrites];
   read_t reads[$];
   notice_t read_done[$];
+  notice_t forward_done[$];
   write_t writes[$];
   int unsigned pw_done_queue[$];
   bit wb_freed_next;
@@ -893,6 +906,17 @@ module tb_core;
     return -1;
   endfunction
 
+  // Is the latest value of a line in a committed write still to be done
+  function automatic bit line_queued(line_addr_t addr);
+    for (int unsigned index = 0; index < WbEntries; index++) begin
+      if (wb_entries[index].busy && wb_entries[index].committed &&
+          wb_entries[index].addr == addr && wb_entries[index].data == reference_line(addr)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Free entries of the writeback buffer
   function automatic int unsigned wb_free_count();
     int unsigned count;
@@ -1025,6 +1049,7 @@ module tb_core;
       check(wb_entries[wb_lb_idx].busy && !wb_entries[wb_lb_idx].committed,
             "line copied into an idle writeback entry");
       wb_entries[wb_lb_idx].data = lb_data[wb_lb_trk];
+      wb_entries[wb_lb_idx].data_addr = wb_entries[wb_lb_idx].addr;
     end
 
     // Make the writes of the last cycle visible
@@ -1076,8 +1101,39 @@ module tb_core;
       end
     end
 
+    // Lines forwarded from writeback entries
+    if (mem_rd_valid && mem_rd_fwd) begin
+      notice_t done;
+      check(trackers[mem_rd_trk].busy && trackers[mem_rd_trk].addr == mem_rd_addr,
+            "forwarded read for the wrong line");
+      check(wb_entries[wb_rd_idx].data_addr == mem_rd_addr, $sformatf(
+            "line %h forwarded from entry %0d, which holds line %h", mem_rd_addr, wb_rd_idx,
+            wb_entries[wb_rd_idx].data_addr));
+      // The entry may already be reserved again, by this read's own no-allocate reservation
+      check(!(wb_entries[wb_rd_idx].busy && !wb_entries[wb_rd_idx].committed &&
+              wb_entries[wb_rd_idx].evict && wb_entries[wb_rd_idx].addr == mem_rd_addr), $sformatf(
+            "line %h forwarded from entry %0d before its eviction is done", mem_rd_addr, wb_rd_idx));
+      // A no-allocate unique read reserves a newer entry of its own line for its CompAckData
+      for (int unsigned index = 0; index < WbEntries; index++) begin
+        check(!(wb_entries[index].busy && wb_entries[index].committed &&
+                wb_entries[index].addr == mem_rd_addr &&
+                wb_entries[index].serial > wb_entries[wb_rd_idx].serial), $sformatf(
+              "line %h forwarded from entry %0d while entry %0d is newer", mem_rd_addr,
+              wb_rd_idx, index));
+      end
+      lb_write(mem_rd_trk, wb_entries[wb_rd_idx].data, '0);
+      done.due = cycle + 3;
+      done.trk = mem_rd_trk;
+      done.data = 1'b0;
+      forward_done.push_back(done);
+      forwards_seen++;
+    end
+    if (fwd_done_valid) begin
+      void'(forward_done.pop_front());
+    end
+
     // Memory reads
-    if (mem_rd_valid) begin
+    if (mem_rd_valid && !mem_rd_fwd) begin
       read_t read;
       check(trackers[mem_rd_trk].busy && trackers[mem_rd_trk].addr == mem_rd_addr,
             "memory read for the wrong line");
@@ -1128,20 +1184,20 @@ module tb_core;
       index = wb_alloc_idx;
       check(!wb_entries[index].busy, "reservation of a busy writeback entry");
       check(wb_alloc_evict ? wb_avail_evict : wb_avail_other, "reservation without availability");
-      wb_entries[index] = '{
-          busy: 1'b1,
-          committed: 1'b0,
-          evict: wb_alloc_evict,
-          acked: 1'b0,
-          addr: wb_alloc_addr,
-          data: '0
-      };
+      // Keep the old data, which stays in the entry until new data is written
+      wb_entries[index].busy = 1'b1;
+      wb_entries[index].committed = 1'b0;
+      wb_entries[index].evict = wb_alloc_evict;
+      wb_entries[index].acked = 1'b0;
+      wb_entries[index].serial = ++serial_next;
+      wb_entries[index].addr = wb_alloc_addr;
     end
     if (wb_fill_valid) begin
       check(wb_entries[wb_fill_idx].busy && wb_entries[wb_fill_idx].evict,
             "victim data into an entry not reserved for it");
       if (!wb_entries[wb_fill_idx].acked) begin
         wb_entries[wb_fill_idx].data = wb_fill_data;
+        wb_entries[wb_fill_idx].data_addr = wb_entries[wb_fill_idx].addr;
       end
       check(wb_fill_poison == '0, "victim data poisoned");
     end
@@ -1152,24 +1208,36 @@ module tb_core;
       if (wb_commit_write) begin
         write_t write;
         wb_entries[wb_commit_idx].committed = 1'b1;
-        write.due = cycle + 2 + random_below(6);
+        // Complete writes in commit order, as the memory port issues them
+        write.due = cycle + 2 + random_below(write_delay_max);
+        if (writes.size() > 0 && write.due <= writes[writes.size()-1].due) begin
+          write.due = writes[writes.size()-1].due + 1;
+        end
         write.index = wb_commit_idx;
         writes.push_back(write);
       end else begin
         check(memory_line(wb_entries[wb_commit_idx].addr) == reference_line(
               wb_entries[wb_commit_idx].addr
               ) || !wb_entries[wb_commit_idx].evict || line_held_dirty(
-              wb_entries[wb_commit_idx].addr), $sformatf(
+              wb_entries[wb_commit_idx].addr) || line_queued(wb_entries[wb_commit_idx].addr),
+              $sformatf(
               "line %h dropped without its write", wb_entries[wb_commit_idx].addr));
         wb_entries[wb_commit_idx].busy = 1'b0;
         wb_freed_next = 1'b1;
       end
     end
-    for (int index = writes.size() - 1; index >= 0; index--) begin
-      if (writes[index].due <= cycle) begin
-        int unsigned entry;
-        int slot;
-        entry = writes[index].index;
+    // Finish one write a cycle, held while an earlier write of its line waits for B
+    if (!hold_writes && writes.size() > 0 && writes[0].due <= cycle) begin
+      int unsigned entry;
+      int slot;
+      bit blocked;
+      blocked = 1'b0;
+      for (int unsigned pw = 0; pw < PendingWrites; pw++) begin
+        blocked |= pending_writes[pw].busy &&
+            pending_writes[pw].addr == wb_entries[writes[0].index].addr;
+      end
+      if (!blocked) begin
+        entry = writes[0].index;
         slot  = -1;
         for (int unsigned pw = 0; pw < PendingWrites; pw++) begin
           check(!(pending_writes[pw].busy && pending_writes[pw].addr == wb_entries[entry].addr),
@@ -1190,7 +1258,7 @@ module tb_core;
         memory_writes++;
         wb_entries[entry].busy = 1'b0;
         wb_freed_next = 1'b1;
-        writes.delete(index);
+        void'(writes.pop_front());
       end
     end
     for (int unsigned pw = 0; pw < PendingWrites; pw++) begin
@@ -1269,6 +1337,7 @@ module tb_core;
           if (snoops[ack.trk].to_wb) begin
             wb_entries[snoops[ack.trk].wb_idx].data  = ack.line;
             wb_entries[snoops[ack.trk].wb_idx].acked = 1'b1;
+            wb_entries[snoops[ack.trk].wb_idx].data_addr = wb_entries[snoops[ack.trk].wb_idx].addr;
           end else begin
             check(trackers[ack.trk].addr == snoops[ack.trk].addr,
                   "victim ack data would land in the line buffer of another line");
@@ -1523,7 +1592,8 @@ module tb_core;
     cmp_wb_hit = 1'b0;
     cmp_wb_idx = '0;
     for (int unsigned index = 0; index < WbEntries; index++) begin
-      if (wb_entries[index].busy && wb_entries[index].addr == cmp_addr) begin
+      if (wb_entries[index].busy && wb_entries[index].addr == cmp_addr &&
+          (!cmp_wb_hit || wb_entries[index].serial > wb_entries[cmp_wb_idx].serial)) begin
         cmp_wb_hit = 1'b1;
         cmp_wb_idx = wb_idx_t'(index);
       end
@@ -1531,6 +1601,8 @@ module tb_core;
     for (int unsigned index = 0; index < PendingWrites; index++) begin
       cmp_pw_vec[index] = pending_writes[index].busy && pending_writes[index].addr == cmp_addr;
     end
+    fwd_done_valid = forward_done.size() > 0 && forward_done[0].due <= cycle;
+    fwd_done_trk = (forward_done.size() > 0) ? forward_done[0].trk : '0;
     mem_rd_done_valid = read_done.size() > 0 && read_done[0].due <= cycle;
     mem_rd_done_trk = (read_done.size() > 0) ? read_done[0].trk : '0;
     pw_done_valid = pw_done_queue.size() > 0;
@@ -1619,6 +1691,7 @@ module tb_core;
     end
     reads = {};
     read_done = {};
+    forward_done = {};
     writes = {};
     pw_done_queue = {};
     wb_freed_next = 1'b0;
@@ -1658,6 +1731,10 @@ module tb_core;
     mem_latency_min = 20;
     mem_latency_max = 40;
     mem_interval = 0;
+    write_delay_max = 6;
+    hold_writes = 1'b0;
+    forwards_seen = 0;
+    serial_next = 0;
     last_read_due = 0;
     first_read = 0;
     last_line_read = 0;
@@ -2330,8 +2407,10 @@ module tb_core;
 
   // Random traffic against the flat memory model
   task automatic test_random(string name, int unsigned lines, int unsigned sets,
-                             int unsigned cycles, int unsigned percent);
+                             int unsigned cycles, int unsigned percent,
+                             int unsigned write_delay = 6);
     start_test(name);
+    write_delay_max = write_delay;
     for (int unsigned index = 0; index < lines; index++) begin
       pool.push_back(line_in_set(600 + index % sets, 1 + index / sets));
     end
@@ -2348,7 +2427,68 @@ module tb_core;
     repeat (cycles) @(posedge clk);
     traffic_on = 1'b0;
     wait_idle(50_000);
+    if (write_delay > 6) begin
+      $display("tb_core:   %0d reads forwarded from writeback entries", forwards_seen);
+      check(forwards_seen > 0, "no read was forwarded from a writeback entry");
+    end
     final_checks();
+  endtask
+
+  // Reads of lines whose eviction is still in a writeback entry
+  task automatic test_forward();
+    line_addr_t  lines[Ways];
+    int unsigned reads_before;
+    int unsigned forwards_before;
+    start_test("forward");
+
+    // Make every way dirty, half in the slice and half in the owning core
+    for (int unsigned way = 0; way < Ways; way++) begin
+      lines[way] = line_in_set(77, 1 + way);
+      request_and_wait(core_t'(way % Cores), kls_pkg::ReqReadUnique, lines[way]);
+      core_write(core_t'(way % Cores), lines[way]);
+      if (way % 2 == 0) begin
+        request_and_wait(core_t'(way % Cores), kls_pkg::ReqWriteBack, lines[way]);
+      end
+    end
+
+    // Evict them all, then read them back while their writes wait
+    // One partition's replacement tree visits every way in turn
+    hold_writes = 1'b1;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      send_request(3, kls_pkg::ReqReadShared, line_in_set(77, 40 + way), 0);
+      wait_answer(3, line_in_set(77, 40 + way), 5_000);
+    end
+    repeat (20) @(posedge clk);
+    check(writes.size() == Ways, $sformatf("%0d of %0d evictions wait for their write",
+                                           writes.size(), Ways));
+    reads_before = lines_read;
+    forwards_before = forwards_seen;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      send_request(core_t'((way + 5) % Cores),
+                   (way % 2 == 0) ? kls_pkg::ReqReadShared : kls_pkg::ReqReadUnique, lines[way], 0);
+    end
+    while (admitted_count != retired_count || requests.size() > 0) begin
+      @(posedge clk);
+    end
+    hold_writes = 1'b0;
+    wait_idle(20_000);
+    $display("tb_core:   %0d of %0d evicted lines forwarded, %0d read from memory",
+             forwards_seen - forwards_before, Ways, lines_read - reads_before);
+    check(forwards_seen - forwards_before == Ways && lines_read == reads_before, $sformatf(
+          "%0d of %0d reads forwarded, %0d lines read from memory",
+          forwards_seen - forwards_before, Ways, lines_read - reads_before));
+    wait_writes(5_000);
+    final_checks();
+  endtask
+
+  // Wait for the model's memory writes
+  task automatic wait_writes(longint unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    while (writes.size() > 0 && cycle - start < limit) begin
+      @(posedge clk);
+    end
+    check(writes.size() == 0, $sformatf("%0d writes left after %0d cycles", writes.size(), limit));
   endtask
 
   // Reset in the middle of traffic, then check the slice serves again
@@ -2664,6 +2804,9 @@ module tb_core;
     if (selected("reset_in_traffic")) test_reset_in_traffic();
     if (selected("random_conflict")) test_random("random_conflict", 96, 4, 20_000, 10);
     if (selected("random_wide")) test_random("random_wide", 3072, 256, 20_000, 20);
+    if (selected("forward")) test_forward();
+    if (selected("random_slow_writes"))
+      test_random("random_slow_writes", 96, 4, 20_000, 10, 300);
     check(tests_run != 0, $sformatf("no test is named %s", only_test));
     if (errors == 0) begin
       $display("tb_core: PASS");
