@@ -47,7 +47,8 @@ kls_tracker         48 trackers, same-line order, issue of passes, pulls, waits,
 kls_tag_pipe        the six-stage pipeline over the tag, replacement and deletion-map arrays
 kls_partition       way masks, occupancy bounds, per-partition tree pseudo-LRU, victim choice
 kls_data_array      four single-port banks of 288 bits, SECDED per 64-bit word
-kls_line_buf        one line buffer per tracker, written by memory, pulled data and acks
+kls_line_buf        one line buffer per tracker, written by memory, pulled data, acks and
+                    writeback entries
 kls_mem_port        writeback buffer, pending-write table, AXI4 master
 kls_directory       snoop issue, ack collection, CompAck intake (and the sharer pool)
 kls_rsp_out         response buffer and the core data and response channels
@@ -98,7 +99,9 @@ Victims and writebacks
 
 A victim with private holders is invalidated in them with SnpInvalidate. A dirty or owned victim reserves a writeback entry at S3, the S5 read of the victim goes into it, and dirty ack data overwrites it. An owned victim whose copy in the slice is clean and whose acks bring no data frees its entry without a memory write. Of the 16 writeback entries, four are kept for evictions and one for deletion flushes.
 
-A writeback entry frees after its last W beat. The line address stays in a 48-entry pending-write table, indexed by AWID, until the B response, and a read of that line waits until then. A read that finds its line still in a writeback entry takes the data from there.
+A writeback entry frees after its last W beat. The line address stays in a 48-entry pending-write table, indexed by AWID, until the B response, and a read of that line waits until then. Writes leave in commit order, and a write waits while an earlier write of its line is in the table, so writes to one line never overlap on AXI.
+
+A read that misses and finds its line still in a writeback entry takes the data from there. The entry compare runs at S1 and gives the newest entry of the line. At S4 the miss sends the entry index to the memory port instead of a memory read. The port copies the whole line with its poison bits from the entry into a register, the line buffer takes it as a fourth source, and the port reports the line readable three cycles after S4, as for a memory read. The copy needs no lock on the entry. The entry was committed when S1 compared it, and its data changes only after it frees, is reserved again at S3 and takes victim data at S5, which is never before the copy. An entry that an eviction still fills belongs to an active tracker, so the read sleeps behind that tracker instead.
 
 A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory.
 
