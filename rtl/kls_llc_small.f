@@ -10,6 +10,9 @@ rtl/kls_dir_decide.sv
 rtl/kls_tag_arrays.sv
 rtl/kls_tag_hazard.sv
 rtl/kls_tag_pipe.sv
+rtl/kls_tracker_order.sv
+rtl/kls_tracker_wb.sv
+rtl/kls_tracker_send.sv
 rtl/kls_tracker.sv
 rtl/kls_core.sv
 rtl/kls_data_array.sv

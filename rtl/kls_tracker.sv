@@ -153,34 +153,13 @@ module kls_tracker #(
     logic                     wdata_wait;
   } entry_t;
 
-  entry_t      [Trackers-1:0] trk_q;
-  entry_t      [Trackers-1:0] trk_d;
-  admit_t                     admit;
-  report_t                    report;
-  core_wdata_t                wdata;
+  entry_t  [Trackers-1:0] trk_q;
+  entry_t  [Trackers-1:0] trk_d;
+  admit_t                 admit;
+  report_t                report;
 
   assign admit  = admit_t'(admit_i);
   assign report = report_t'(report_i);
-  assign wdata  = core_wdata_i;
-
-  // Admission age order
-  logic [Trackers-1:0][Trackers-1:0] older_q;
-
-  function automatic trk_vec_t oldest(trk_vec_t candidates,
-                                      logic [Trackers-1:0][Trackers-1:0] older);
-    trk_vec_t picked;
-    for (int unsigned index = 0; index < Trackers; index++) begin
-      logic younger;
-      younger = 1'b0;
-      for (int unsigned other = 0; other < Trackers; other++) begin
-        if (other != index && candidates[other] && older[other][index]) begin
-          younger = 1'b1;
-        end
-      end
-      picked[index] = candidates[index] && !younger;
-    end
-    return picked;
-  endfunction
 
   function automatic logic [kls_pkg::tracker_width(Cfg):0] first_set(trk_vec_t vector);
     logic [kls_pkg::tracker_width(Cfg):0] result;
@@ -222,64 +201,22 @@ module kls_tracker #(
     end
   end
 
-  // Offer a free tracker to the ingress
-  logic                                     free_valid_q;
-  trk_t                                     free_tracker_q;
-  trk_vec_t                                 admit_mask;
-  trk_vec_t                                 free_candidates;
-  logic     [kls_pkg::tracker_width(Cfg):0] free_pick;
-
-  assign admit_mask = admit_valid_i ? (trk_vec_t'(1) << admit.tracker) : '0;
+  // Admissions, and tracker parts for the retirement record
+  part_t    [Trackers-1:0] parts;
+  trk_vec_t                admit_mask;
+  trk_vec_t                retire_mask;
+  logic                    retire_valid;
+  trk_t                    retire_trk;
 
   always_comb begin
-    free_candidates = ~active & ~admit_mask;
-    free_candidates[MaintTracker] = 1'b0;
-  end
-
-  assign free_pick = first_set(free_candidates);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      free_valid_q   <= 1'b0;
-      free_tracker_q <= '0;
-    end else begin
-      free_valid_q   <= free_pick[kls_pkg::tracker_width(Cfg)];
-      free_tracker_q <= free_pick[kls_pkg::tracker_width(Cfg)-1:0];
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      parts[index] = trk_q[index].part;
     end
   end
 
-  assign free_valid_o   = free_valid_q;
-  assign free_tracker_o = free_tracker_q;
-
-  // Retire one tracker a cycle
-  logic     [kls_pkg::tracker_width(Cfg):0] retire_pick;
-  trk_vec_t                                 retire_mask;
-  logic                                     retire_q;
-  trk_t                                     retire_trk_q;
-  part_t                                    retire_part_q;
-
-  assign retire_pick = first_set(retire_ready);
-  assign retire_mask = retire_pick[kls_pkg::tracker_width(
-      Cfg
-  )] ? (trk_vec_t'(1) << retire_pick[kls_pkg::tracker_width(
-      Cfg
-  )-1:0]) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retire_q      <= 1'b0;
-      retire_trk_q  <= '0;
-      retire_part_q <= '0;
-    end else begin
-      retire_q      <= retire_pick[kls_pkg::tracker_width(Cfg)];
-      retire_trk_q  <= retire_pick[kls_pkg::tracker_width(Cfg)-1:0];
-      retire_part_q <= trk_q[retire_pick[kls_pkg::tracker_width(Cfg)-1:0]].part;
-    end
-  end
-
-  assign retire_valid_o = retire_q;
-  assign retire_trk_o   = retire_trk_q;
-  assign retire_part_o  = retire_part_q;
+  assign admit_mask = admit_valid_i ? (trk_vec_t'(1) << admit.tracker) : '0;
+  assign retire_valid_o = retire_valid;
+  assign retire_trk_o = retire_trk;
 
   // Link a new request behind the youngest tracker on its line
   logic       link_q;
@@ -298,57 +235,65 @@ module kls_tracker #(
   logic [kls_pkg::tracker_width(Cfg):0] link_pick;
   assign link_pick = first_set(link_match);
 
-  // Pick the next pass, alternating new requests with other passes
-  logic                                     issue_valid_q;
-  issue_t                                   issue_q;
-  logic                                     prefer_new_q;
-  logic                                     issue_load;
-  trk_vec_t                                 new_oldest;
-  trk_vec_t                                 other_oldest;
-  logic                                     take_new;
-  logic     [kls_pkg::tracker_width(Cfg):0] issue_pick;
-  trk_t                                     issue_trk;
+  // Order trackers by admission, pick the oldest of each set and the next pass
+  localparam int unsigned Picks = 6;
 
-  assign issue_load = !issue_valid_q || issue_ready_i;
-  assign new_oldest = oldest(ready_new, older_q);
-  assign other_oldest = oldest(ready_other, older_q);
-  assign take_new = (ready_new != '0) && (prefer_new_q || ready_other == '0);
-  assign issue_pick = first_set(take_new ? new_oldest : other_oldest);
-  assign issue_trk = issue_pick[kls_pkg::tracker_width(Cfg)-1:0];
+  logic     [   Picks-1:0][Trackers-1:0] pick_candidates;
+  logic     [   Picks-1:0][Trackers-1:0] pick_oldest;
+  logic     [Trackers-1:0][Trackers-1:0] older;
+  issue_t   [Trackers-1:0]               passes;
+  issue_t                                issue_pick;
+  trk_vec_t                              issue_mask;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-      issue_q       <= '0;
-      prefer_new_q  <= 1'b1;
-    end else if (issue_load) begin
-      issue_valid_q <= issue_pick[kls_pkg::tracker_width(Cfg)];
-      issue_q <= '{
-          tracker: issue_trk,
-          pass: trk_q[issue_trk].pass,
-          op: trk_q[issue_trk].op,
-          addr: trk_q[issue_trk].addr,
-          core: trk_q[issue_trk].core,
-          part: trk_q[issue_trk].part,
-          txn: trk_q[issue_trk].txn,
-          way: trk_q[issue_trk].way,
-          hit: trk_q[issue_trk].hit,
-          ack_data: trk_q[issue_trk].ack_data,
-          first: trk_q[issue_trk].first
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      passes[index] = '{
+          tracker: trk_t'(index),
+          pass: trk_q[index].pass,
+          op: trk_q[index].op,
+          addr: trk_q[index].addr,
+          core: trk_q[index].core,
+          part: trk_q[index].part,
+          txn: trk_q[index].txn,
+          way: trk_q[index].way,
+          hit: trk_q[index].hit,
+          ack_data: trk_q[index].ack_data,
+          first: trk_q[index].first
       };
-      if (ready_new != '0 && ready_other != '0) begin
-        prefer_new_q <= !take_new;
-      end
     end
   end
 
-  assign issue_valid_o = issue_valid_q;
-  assign issue_o = issue_port_t'(issue_q);
+  kls_tracker_order #(
+      .Cfg         (Cfg),
+      .Picks       (Picks),
+      .issue_port_t(issue_t)
+  ) u_order (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .admit_valid_i  (admit_valid_i),
+      .admit_tracker_i(admit.tracker),
+      .active_i       (active),
+      .free_valid_o   (free_valid_o),
+      .free_tracker_o (free_tracker_o),
+      .retire_ready_i (retire_ready),
+      .parts_i        (parts),
+      .retire_mask_o  (retire_mask),
+      .retire_valid_o (retire_valid),
+      .retire_trk_o   (retire_trk),
+      .retire_part_o  (retire_part_o),
+      .candidates_i   (pick_candidates),
+      .oldest_o       (pick_oldest),
+      .older_o        (older),
+      .ready_new_i    (ready_new),
+      .ready_other_i  (ready_other),
+      .passes_i       (passes),
+      .issue_valid_o  (issue_valid_o),
+      .issue_o        (issue_pick),
+      .issue_ready_i  (issue_ready_i),
+      .issue_mask_o   (issue_mask)
+  );
 
-  trk_vec_t issue_mask;
-  assign issue_mask = (issue_load && issue_pick[kls_pkg::tracker_width(
-      Cfg
-  )]) ? (trk_vec_t'(1) << issue_trk) : '0;
+  assign issue_o = issue_port_t'(issue_pick);
 
   // Wake the oldest sleeper of each free resource
   function automatic trk_vec_t sleepers(entry_t [Trackers-1:0] entries, kls_core_pkg::sleep_e kind);
@@ -362,185 +307,132 @@ module kls_tracker #(
 
   trk_vec_t resource_wake;
 
+  assign pick_candidates[0] = sleepers(trk_q, kls_core_pkg::SlpRsp);
+  assign pick_candidates[1] = sleepers(trk_q, kls_core_pkg::SlpData);
+  assign pick_candidates[2] = sleepers(trk_q, kls_core_pkg::SlpWbEvict);
+  assign pick_candidates[3] = sleepers(trk_q, kls_core_pkg::SlpWbOther);
+  assign pick_candidates[4] = sleepers(trk_q, kls_core_pkg::SlpSnoop);
+  assign pick_candidates[5] = miss_ready_vec;
+
   always_comb begin
     resource_wake = '0;
     if (rsp_avail_i) begin
-      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpRsp), older_q);
+      resource_wake |= pick_oldest[0];
     end
     if (data_avail_i) begin
-      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpData), older_q);
+      resource_wake |= pick_oldest[1];
     end
     if (wb_avail_evict_i) begin
-      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpWbEvict), older_q);
+      resource_wake |= pick_oldest[2];
     end
     if (wb_avail_other_i) begin
-      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpWbOther), older_q);
+      resource_wake |= pick_oldest[3];
     end
     if (snp_avail_i) begin
-      resource_wake |= oldest(sleepers(trk_q, kls_core_pkg::SlpSnoop), older_q);
+      resource_wake |= pick_oldest[4];
     end
   end
 
-  // Send pulls for WriteBack data
-  logic                                     pull_valid_q;
-  trk_t                                     pull_trk_q;
-  logic                                     pull_load;
-  logic     [kls_pkg::tracker_width(Cfg):0] pull_pick;
-  trk_vec_t                                 pull_mask;
+  // Send pulls and miss lines, and take pulled write data
+  trk_vec_t                           pull_mask;
+  trk_vec_t                           miss_mask;
+  trk_vec_t                           wdata_mask;
+  trk_vec_t                           wdata_open;
+  trk_vec_t                           no_alloc;
+  core_t               [Trackers-1:0] cores;
+  txn_t                [Trackers-1:0] txns;
+  kls_pkg::core_data_e [Trackers-1:0] miss_resps;
 
-  assign pull_load = !pull_valid_q || pull_ready_i;
-  assign pull_pick = first_set(pull_ready_vec);
-  assign pull_mask = (pull_load && pull_pick[kls_pkg::tracker_width(
-      Cfg
-  )]) ? (trk_vec_t'(1) << pull_pick[kls_pkg::tracker_width(
-      Cfg
-  )-1:0]) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pull_valid_q <= 1'b0;
-      pull_trk_q   <= '0;
-    end else if (pull_load) begin
-      pull_valid_q <= pull_pick[kls_pkg::tracker_width(Cfg)];
-      pull_trk_q   <= pull_pick[kls_pkg::tracker_width(Cfg)-1:0];
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      wdata_open[index] = trk_q[index].wdata_wait && !trk_q[index].pull && active[index];
+      no_alloc[index] = trk_q[index].no_alloc;
+      cores[index] = trk_q[index].core;
+      txns[index] = trk_q[index].txn;
+      miss_resps[index] = trk_q[index].miss_resp;
     end
   end
 
-  assign pull_valid_o = pull_valid_q;
-  assign pull_trk_o   = pull_trk_q;
-  assign pull_core_o  = trk_q[pull_trk_q].core;
-  assign pull_txn_o   = trk_q[pull_trk_q].txn;
-
-  // Send miss lines from the line buffer
-  logic                                     miss_valid_q;
-  trk_t                                     miss_trk_q;
-  logic                                     miss_load;
-  logic     [kls_pkg::tracker_width(Cfg):0] miss_pick;
-  trk_vec_t                                 miss_mask;
-
-  assign miss_load = !miss_valid_q || miss_ready_i;
-  assign miss_pick = first_set(oldest(miss_ready_vec, older_q));
-  assign miss_mask = (miss_load && miss_pick[kls_pkg::tracker_width(
-      Cfg
-  )]) ? (trk_vec_t'(1) << miss_pick[kls_pkg::tracker_width(
-      Cfg
-  )-1:0]) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      miss_valid_q <= 1'b0;
-      miss_trk_q   <= '0;
-    end else if (miss_load) begin
-      miss_valid_q <= miss_pick[kls_pkg::tracker_width(Cfg)];
-      miss_trk_q   <= miss_pick[kls_pkg::tracker_width(Cfg)-1:0];
-    end
-  end
-
-  assign miss_valid_o = miss_valid_q;
-  assign miss_trk_o = miss_trk_q;
-  assign miss_resp_o = trk_q[miss_trk_q].miss_resp;
-  assign miss_no_alloc_o = trk_q[miss_trk_q].no_alloc;
-  assign miss_core_o = trk_q[miss_trk_q].core;
-  assign miss_txn_o = trk_q[miss_trk_q].txn;
+  kls_tracker_send #(
+      .Cfg         (Cfg),
+      .core_wdata_t(core_wdata_t)
+  ) u_send (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pull_open_i       (pull_ready_vec),
+      .miss_open_i       (pick_oldest[5]),
+      .wdata_open_i      (wdata_open),
+      .core_i            (cores),
+      .txn_i             (txns),
+      .miss_resp_i       (miss_resps),
+      .no_alloc_i        (no_alloc),
+      .pull_mask_o       (pull_mask),
+      .miss_mask_o       (miss_mask),
+      .wdata_mask_o      (wdata_mask),
+      .pull_valid_o      (pull_valid_o),
+      .pull_core_o       (pull_core_o),
+      .pull_txn_o        (pull_txn_o),
+      .pull_trk_o        (pull_trk_o),
+      .pull_ready_i      (pull_ready_i),
+      .core_wdata_valid_i(core_wdata_valid_i),
+      .core_wdata_i      (core_wdata_i),
+      .core_wdata_ready_o(core_wdata_ready_o),
+      .lb_wdata_valid_o  (lb_wdata_valid_o),
+      .lb_wdata_trk_o    (lb_wdata_trk_o),
+      .lb_wdata_o        (lb_wdata_o),
+      .lb_wpoison_o      (lb_wpoison_o),
+      .error_valid_o     (error_valid_o),
+      .error_o           (error_o),
+      .miss_valid_o      (miss_valid_o),
+      .miss_resp_o       (miss_resp_o),
+      .miss_no_alloc_o   (miss_no_alloc_o),
+      .miss_core_o       (miss_core_o),
+      .miss_txn_o        (miss_txn_o),
+      .miss_trk_o        (miss_trk_o),
+      .miss_ready_i      (miss_ready_i)
+  );
 
   // Commit writeback entries and copy CompAckData lines
-  logic                                     commit_valid_q;
-  wb_idx_t                                  commit_idx_q;
-  logic                                     commit_write_q;
-  logic     [kls_pkg::tracker_width(Cfg):0] commit_pick;
-  trk_vec_t                                 commit_mask;
-  trk_t                                     commit_trk;
-  logic                                     copy_valid_q;
-  wb_idx_t                                  copy_idx_q;
-  trk_t                                     copy_trk_q;
-  logic     [kls_pkg::tracker_width(Cfg):0] copy_pick;
-  trk_vec_t                                 copy_mask;
-  trk_t                                     copy_trk;
+  trk_vec_t                commit_mask;
+  trk_vec_t                copy_mask;
+  trk_vec_t                victim_wb;
+  trk_vec_t                victim_write;
+  trk_vec_t                other_write;
+  wb_idx_t  [Trackers-1:0] victim_wb_idx;
+  wb_idx_t  [Trackers-1:0] other_wb_idx;
 
-  assign commit_pick = first_set(commit_ready);
-  assign commit_trk = commit_pick[kls_pkg::tracker_width(Cfg)-1:0];
-  assign commit_mask = commit_pick[kls_pkg::tracker_width(
-      Cfg
-  )] ? (trk_vec_t'(1) << commit_trk) : '0;
-  assign copy_pick = first_set(copy_ready);
-  assign copy_trk = copy_pick[kls_pkg::tracker_width(Cfg)-1:0];
-  assign copy_mask = copy_pick[kls_pkg::tracker_width(Cfg)] ? (trk_vec_t'(1) << copy_trk) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_valid_q <= 1'b0;
-      commit_idx_q   <= '0;
-      commit_write_q <= 1'b0;
-      copy_valid_q   <= 1'b0;
-      copy_idx_q     <= '0;
-      copy_trk_q     <= '0;
-    end else begin
-      commit_valid_q <= commit_pick[kls_pkg::tracker_width(Cfg)];
-      if (trk_q[commit_trk].victim_wb) begin
-        commit_idx_q   <= trk_q[commit_trk].victim_wb_idx;
-        commit_write_q <= trk_q[commit_trk].victim_dirty || trk_q[commit_trk].victim_ack_data;
-      end else begin
-        commit_idx_q   <= trk_q[commit_trk].other_wb_idx;
-        commit_write_q <= trk_q[commit_trk].other_write;
-      end
-      copy_valid_q <= copy_pick[kls_pkg::tracker_width(Cfg)];
-      copy_idx_q   <= trk_q[copy_trk].other_wb_idx;
-      copy_trk_q   <= copy_trk;
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      victim_wb[index] = trk_q[index].victim_wb;
+      victim_wb_idx[index] = trk_q[index].victim_wb_idx;
+      victim_write[index] = trk_q[index].victim_dirty || trk_q[index].victim_ack_data;
+      other_wb_idx[index] = trk_q[index].other_wb_idx;
+      other_write[index] = trk_q[index].other_write;
     end
   end
 
-  assign wb_commit_valid_o = commit_valid_q;
-  assign wb_commit_idx_o = commit_idx_q;
-  assign wb_commit_write_o = commit_write_q;
-  assign wb_lb_valid_o = copy_valid_q;
-  assign wb_lb_idx_o = copy_idx_q;
-  assign wb_lb_trk_o = copy_trk_q;
+  kls_tracker_wb #(
+      .Cfg(Cfg)
+  ) u_wb (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .commit_ready_i   (commit_ready),
+      .copy_ready_i     (copy_ready),
+      .victim_wb_i      (victim_wb),
+      .victim_wb_idx_i  (victim_wb_idx),
+      .victim_write_i   (victim_write),
+      .other_wb_idx_i   (other_wb_idx),
+      .other_write_i    (other_write),
+      .commit_mask_o    (commit_mask),
+      .copy_mask_o      (copy_mask),
+      .wb_commit_valid_o(wb_commit_valid_o),
+      .wb_commit_idx_o  (wb_commit_idx_o),
+      .wb_commit_write_o(wb_commit_write_o),
+      .wb_lb_valid_o    (wb_lb_valid_o),
+      .wb_lb_idx_o      (wb_lb_idx_o),
+      .wb_lb_trk_o      (wb_lb_trk_o)
+  );
 
-  // Take pulled write data
-  logic    wdata_valid_q;
-  trk_t    wdata_trk_q;
-  line_t   wdata_line_q;
-  poison_t wdata_poison_q;
-  logic    wdata_known;
-  trk_t    wdata_index;
-  logic    wdata_expected;
-  logic    wdata_accept;
-  logic    error_q;
-
-  assign core_wdata_ready_o = 1'b1;
-
-  // Check the tracker number first, because a bad one may point past the last tracker
-  assign wdata_known = 32'(wdata.tracker) < Trackers;
-  assign wdata_index = wdata_known ? wdata.tracker : '0;
-  assign wdata_expected = wdata_known && trk_q[wdata_index].wdata_wait &&
-      !trk_q[wdata_index].pull && active[wdata_index];
-  assign wdata_accept = core_wdata_valid_i && wdata_expected;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wdata_valid_q <= 1'b0;
-      wdata_trk_q   <= '0;
-      error_q       <= 1'b0;
-    end else begin
-      wdata_valid_q <= wdata_accept;
-      wdata_trk_q   <= wdata.tracker;
-      error_q       <= core_wdata_valid_i && !wdata_expected;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wdata_accept) begin
-      wdata_line_q   <= wdata.data;
-      wdata_poison_q <= wdata.poison;
-    end
-  end
-
-  assign lb_wdata_valid_o = wdata_valid_q;
-  assign lb_wdata_trk_o = wdata_trk_q;
-  assign lb_wdata_o = wdata_line_q;
-  assign lb_wpoison_o = wdata_poison_q;
-  assign error_valid_o = error_q;
-  assign error_o = kls_pkg::ErrBadWriteData;
 
   // Compare the S1 line with victims and held ways
   always_comb begin
@@ -621,7 +513,7 @@ module kls_tracker #(
       if (pull_mask[index]) begin
         entry.pull = 1'b0;
       end
-      if (wdata_accept && wdata.tracker == self) begin
+      if (wdata_mask[index]) begin
         entry.wdata_wait = 1'b0;
       end
       if (copy_mask[index]) begin
@@ -657,7 +549,7 @@ module kls_tracker #(
           end
         end
         kls_core_pkg::TrkChained: begin
-          if (retire_q && retire_trk_q == entry.pred) begin
+          if (retire_valid && retire_trk == entry.pred) begin
             entry.state = kls_core_pkg::TrkReady;
           end
         end
@@ -677,8 +569,8 @@ module kls_tracker #(
                 entry.pred = report.sleep_tracker;
                 entry.sleep_pending = report.sleep_pending;
                 // Wake at once when the awaited event is in this very cycle.
-                if ((report.sleep == kls_core_pkg::SlpTracker && retire_q &&
-                     retire_trk_q == report.sleep_tracker) ||
+                if ((report.sleep == kls_core_pkg::SlpTracker && retire_valid &&
+                     retire_trk == report.sleep_tracker) ||
                     (report.sleep == kls_core_pkg::SlpPending && pw_done_valid_i &&
                      pw_done_idx_i == report.sleep_pending) ||
                     (report.sleep == kls_core_pkg::SlpWbHit && wb_freed_i)) begin
@@ -735,7 +627,7 @@ module kls_tracker #(
           end
         end
         kls_core_pkg::TrkSleep: begin
-          if ((entry.sleep == kls_core_pkg::SlpTracker && retire_q && retire_trk_q == entry.pred) ||
+          if ((entry.sleep == kls_core_pkg::SlpTracker && retire_valid && retire_trk == entry.pred) ||
               (entry.sleep == kls_core_pkg::SlpPending && pw_done_valid_i &&
                pw_done_idx_i == entry.sleep_pending) ||
               (entry.sleep == kls_core_pkg::SlpWbHit && wb_freed_i) ||
@@ -783,18 +675,6 @@ module kls_tracker #(
       link_q      <= admit_valid_i;
       link_trk_q  <= admit.tracker;
       link_addr_q <= admit.addr;
-    end
-  end
-
-  // Order trackers by admission
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      older_q <= '0;
-    end else if (admit_valid_i) begin
-      for (int unsigned index = 0; index < Trackers; index++) begin
-        older_q[index][admit.tracker] <= trk_t'(index) != admit.tracker;
-        older_q[admit.tracker][index] <= 1'b0;
-      end
     end
   end
 
@@ -864,24 +744,6 @@ module kls_tracker #(
       compack_valid_i |-> trk_q[compack_trk_i].compack)
   else $error("kls_tracker: CompAck for tracker %0d not expected", compack_trk_i);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pull_valid_o && !pull_ready_i |=> pull_valid_o && $stable(
-      pull_trk_o
-  ))
-  else $error("kls_tracker: pull dropped before ready");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      miss_valid_o && !miss_ready_i |=> miss_valid_o && $stable(
-      miss_trk_o
-  ))
-  else $error("kls_tracker: miss line dropped before ready");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue_valid_o && !issue_ready_i |=> issue_valid_o && $stable(
-      issue_o
-  ))
-  else $error("kls_tracker: issue changed before S0 took it");
-
   // Check waits on other trackers
   function automatic logic waits_on_tracker(kls_core_pkg::trk_state_e state,
                                             kls_core_pkg::sleep_e sleep);
@@ -897,7 +759,7 @@ module kls_tracker #(
         if (waits_on_tracker(trk_q[index].state, trk_q[index].sleep)) begin
           assert (32'(pred) < Trackers && trk_t'(index) != pred)
           else $error("kls_tracker: tracker %0d waits on tracker %0d", index, pred);
-          assert (active[pred] || (retire_q && retire_trk_q == pred))
+          assert (active[pred] || (retire_valid && retire_trk == pred))
           else $error("kls_tracker: tracker %0d waits on free tracker %0d", index, pred);
           assert (!(waits_on_tracker(
               trk_q[pred].state, trk_q[pred].sleep
@@ -905,7 +767,7 @@ module kls_tracker #(
           else $error("kls_tracker: trackers %0d and %0d wait on each other", index, pred);
         end
         if (trk_q[index].state == kls_core_pkg::TrkChained && active[pred]) begin
-          assert (older_q[pred][index] && trk_q[pred].addr == trk_q[index].addr)
+          assert (older[pred][index] && trk_q[pred].addr == trk_q[index].addr)
           else
             $error(
                 "kls_tracker: tracker %0d linked behind younger or other-line tracker %0d",

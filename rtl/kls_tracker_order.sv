@@ -1,0 +1,209 @@
+// Tracker age order and pickers
+`include "kls_types.svh"
+`include "kls_core_types.svh"
+
+module kls_tracker_order #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    parameter int unsigned Picks = 1,
+    parameter type issue_port_t = logic
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Admission
+    input logic                                   admit_valid_i,
+    input logic [kls_pkg::tracker_width(Cfg)-1:0] admit_tracker_i,
+
+    // Free tracker for the ingress
+    input  logic [               Cfg.trackers-1:0] active_i,
+    output logic                                   free_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] free_tracker_o,
+
+    // Retirement
+    input  logic [               Cfg.trackers-1:0]                               retire_ready_i,
+    input  logic [               Cfg.trackers-1:0][kls_pkg::part_width(Cfg)-1:0] parts_i,
+    output logic [               Cfg.trackers-1:0]                               retire_mask_o,
+    output logic                                                                 retire_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0]                               retire_trk_o,
+    output logic [   kls_pkg::part_width(Cfg)-1:0]                               retire_part_o,
+
+    // Oldest tracker of each candidate set
+    input  logic [       Picks-1:0][Cfg.trackers-1:0] candidates_i,
+    output logic [       Picks-1:0][Cfg.trackers-1:0] oldest_o,
+    output logic [Cfg.trackers-1:0][Cfg.trackers-1:0] older_o,
+
+    // Passes to the tag pipeline
+    input  logic        [Cfg.trackers-1:0] ready_new_i,
+    input  logic        [Cfg.trackers-1:0] ready_other_i,
+    input  issue_port_t [Cfg.trackers-1:0] passes_i,
+    output logic                           issue_valid_o,
+    output issue_port_t                    issue_o,
+    input  logic                           issue_ready_i,
+    output logic        [Cfg.trackers-1:0] issue_mask_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+
+  localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned TrackerWidth = kls_pkg::tracker_width(Cfg);
+
+  typedef logic [Trackers-1:0][Trackers-1:0] age_t;
+
+  // Admission age order
+  age_t older_q;
+
+  function automatic trk_vec_t oldest(trk_vec_t candidates, age_t older);
+    trk_vec_t picked;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      logic younger;
+      younger = 1'b0;
+      for (int unsigned other = 0; other < Trackers; other++) begin
+        if (other != index && candidates[other] && older[other][index]) begin
+          younger = 1'b1;
+        end
+      end
+      picked[index] = candidates[index] && !younger;
+    end
+    return picked;
+  endfunction
+
+  function automatic logic [TrackerWidth:0] first_set(trk_vec_t vector);
+    logic [TrackerWidth:0] result;
+    result = '0;
+    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
+      if (vector[index]) begin
+        result = {1'b1, trk_t'(index)};
+      end
+    end
+    return result;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (admit_valid_i) begin
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        older_q[index][admit_tracker_i] <= trk_t'(index) != admit_tracker_i;
+        older_q[admit_tracker_i][index] <= 1'b0;
+      end
+    end
+  end
+
+  assign older_o = older_q;
+
+  for (genvar pick = 0; pick < Picks; pick++) begin : gen_oldest
+    assign oldest_o[pick] = oldest(candidates_i[pick], older_q);
+  end
+
+  // Offer a free tracker to the ingress
+  // The last tracker is kept for maintenance operations.
+  logic                      free_valid_q;
+  trk_t                      free_tracker_q;
+  trk_vec_t                  free_candidates;
+  logic     [TrackerWidth:0] free_pick;
+
+  always_comb begin
+    free_candidates = ~active_i;
+    if (admit_valid_i) begin
+      free_candidates[admit_tracker_i] = 1'b0;
+    end
+    free_candidates[Trackers-1] = 1'b0;
+  end
+
+  assign free_pick = first_set(free_candidates);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q   <= 1'b0;
+      free_tracker_q <= '0;
+    end else begin
+      free_valid_q   <= free_pick[TrackerWidth];
+      free_tracker_q <= free_pick[TrackerWidth-1:0];
+    end
+  end
+
+  assign free_valid_o   = free_valid_q;
+  assign free_tracker_o = free_tracker_q;
+
+  // Retire one tracker a cycle
+  logic  [TrackerWidth:0] retire_pick;
+  logic                   retire_q;
+  trk_t                   retire_trk_q;
+  part_t                  retire_part_q;
+
+  assign retire_pick = first_set(retire_ready_i);
+  assign retire_mask_o = retire_pick[TrackerWidth] ?
+      (trk_vec_t'(1) << retire_pick[TrackerWidth-1:0]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_q      <= 1'b0;
+      retire_trk_q  <= '0;
+      retire_part_q <= '0;
+    end else begin
+      retire_q      <= retire_pick[TrackerWidth];
+      retire_trk_q  <= retire_pick[TrackerWidth-1:0];
+      retire_part_q <= parts_i[retire_pick[TrackerWidth-1:0]];
+    end
+  end
+
+  assign retire_valid_o = retire_q;
+  assign retire_trk_o   = retire_trk_q;
+  assign retire_part_o  = retire_part_q;
+
+  // Pick the next pass, alternating new requests with other passes
+  logic                         issue_valid_q;
+  issue_port_t                  issue_q;
+  logic                         prefer_new_q;
+  logic                         issue_load;
+  trk_vec_t                     new_oldest;
+  trk_vec_t                     other_oldest;
+  logic                         take_new;
+  logic        [TrackerWidth:0] issue_pick;
+  trk_t                         issue_trk;
+
+  assign issue_load = !issue_valid_q || issue_ready_i;
+  assign new_oldest = oldest(ready_new_i, older_q);
+  assign other_oldest = oldest(ready_other_i, older_q);
+  assign take_new = (ready_new_i != '0) && (prefer_new_q || ready_other_i == '0);
+  assign issue_pick = first_set(take_new ? new_oldest : other_oldest);
+  assign issue_trk = issue_pick[TrackerWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_q       <= '0;
+      prefer_new_q  <= 1'b1;
+    end else if (issue_load) begin
+      issue_valid_q <= issue_pick[TrackerWidth];
+      issue_q       <= passes_i[issue_trk];
+      if (ready_new_i != '0 && ready_other_i != '0) begin
+        prefer_new_q <= !take_new;
+      end
+    end
+  end
+
+  assign issue_valid_o = issue_valid_q;
+  assign issue_o = issue_q;
+  assign issue_mask_o = (issue_load && issue_pick[TrackerWidth]) ? (trk_vec_t'(1) << issue_trk) :
+      '0;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o && !issue_ready_i |=>
+                   issue_valid_o && $stable(
+      issue_o
+  ))
+  else $error("kls_tracker_order: issue changed before S0 took it");
+
+  for (genvar pick = 0; pick < Picks; pick++) begin : gen_pick_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        oldest_o[pick]
+    ) && (candidates_i[pick] == '0 || oldest_o[pick] != '0))
+    else
+      $error(
+          "kls_tracker_order: pick %0d names %b of %b", pick, oldest_o[pick], candidates_i[pick]
+      );
+  end
+`endif
+
+endmodule

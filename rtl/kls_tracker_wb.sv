@@ -1,0 +1,109 @@
+// Writeback entry commits of the trackers
+`include "kls_types.svh"
+
+module kls_tracker_wb #(
+    parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
+    localparam int unsigned TrackerWidth = kls_pkg::tracker_width(Cfg),
+    localparam int unsigned EntryWidth = kls_pkg::clog2_min1(Cfg.wb_entries)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Trackers ready to commit or copy, and their entries
+    input logic [Cfg.trackers-1:0]                 commit_ready_i,
+    input logic [Cfg.trackers-1:0]                 copy_ready_i,
+    input logic [Cfg.trackers-1:0]                 victim_wb_i,
+    input logic [Cfg.trackers-1:0][EntryWidth-1:0] victim_wb_idx_i,
+    input logic [Cfg.trackers-1:0]                 victim_write_i,
+    input logic [Cfg.trackers-1:0][EntryWidth-1:0] other_wb_idx_i,
+    input logic [Cfg.trackers-1:0]                 other_write_i,
+
+    // Trackers served this cycle
+    output logic [Cfg.trackers-1:0] commit_mask_o,
+    output logic [Cfg.trackers-1:0] copy_mask_o,
+
+    // Writeback buffer
+    output logic                    wb_commit_valid_o,
+    output logic [  EntryWidth-1:0] wb_commit_idx_o,
+    output logic                    wb_commit_write_o,
+    output logic                    wb_lb_valid_o,
+    output logic [  EntryWidth-1:0] wb_lb_idx_o,
+    output logic [TrackerWidth-1:0] wb_lb_trk_o
+);
+
+  `KLS_SLICE_TYPES(Cfg)
+
+  localparam int unsigned Trackers = Cfg.trackers;
+
+  function automatic logic [TrackerWidth:0] first_set(trk_vec_t vector);
+    logic [TrackerWidth:0] result;
+    result = '0;
+    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
+      if (vector[index]) begin
+        result = {1'b1, trk_t'(index)};
+      end
+    end
+    return result;
+  endfunction
+
+  // Commit writeback entries and copy CompAckData lines
+  logic                     commit_valid_q;
+  wb_idx_t                  commit_idx_q;
+  logic                     commit_write_q;
+  logic    [TrackerWidth:0] commit_pick;
+  trk_t                     commit_trk;
+  logic                     copy_valid_q;
+  wb_idx_t                  copy_idx_q;
+  trk_t                     copy_trk_q;
+  logic    [TrackerWidth:0] copy_pick;
+  trk_t                     copy_trk;
+
+  assign commit_pick = first_set(commit_ready_i);
+  assign commit_trk = commit_pick[TrackerWidth-1:0];
+  assign commit_mask_o = commit_pick[TrackerWidth] ? (trk_vec_t'(1) << commit_trk) : '0;
+  assign copy_pick = first_set(copy_ready_i);
+  assign copy_trk = copy_pick[TrackerWidth-1:0];
+  assign copy_mask_o = copy_pick[TrackerWidth] ? (trk_vec_t'(1) << copy_trk) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q <= 1'b0;
+      commit_idx_q   <= '0;
+      commit_write_q <= 1'b0;
+      copy_valid_q   <= 1'b0;
+      copy_idx_q     <= '0;
+      copy_trk_q     <= '0;
+    end else begin
+      commit_valid_q <= commit_pick[TrackerWidth];
+      if (victim_wb_i[commit_trk]) begin
+        commit_idx_q   <= victim_wb_idx_i[commit_trk];
+        commit_write_q <= victim_write_i[commit_trk];
+      end else begin
+        commit_idx_q   <= other_wb_idx_i[commit_trk];
+        commit_write_q <= other_write_i[commit_trk];
+      end
+      copy_valid_q <= copy_pick[TrackerWidth];
+      copy_idx_q   <= other_wb_idx_i[copy_trk];
+      copy_trk_q   <= copy_trk;
+    end
+  end
+
+  assign wb_commit_valid_o = commit_valid_q;
+  assign wb_commit_idx_o = commit_idx_q;
+  assign wb_commit_write_o = commit_write_q;
+  assign wb_lb_valid_o = copy_valid_q;
+  assign wb_lb_idx_o = copy_idx_q;
+  assign wb_lb_trk_o = copy_trk_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      commit_mask_o
+  ) && $onehot0(
+      copy_mask_o
+  ))
+  else $error("kls_tracker_wb: more than one commit or copy in a cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (commit_mask_o & copy_mask_o) == '0)
+  else $error("kls_tracker_wb: one tracker commits and copies in one cycle");
+`endif
+
+endmodule
