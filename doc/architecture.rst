@@ -43,7 +43,10 @@ Unit                Job
 ==================  ===========================================================================
 kls_ingress         shared request buffer with per-partition virtual queues, ready bits,
                     tracker credits, weighted deficit round robin, admission
-kls_tracker         48 trackers, same-line order, issue of passes, pulls, waits, retirement
+kls_tracker         48 trackers, same-line order, issue of passes, pulls, waits, retirement,
+                    with kls_tracker_order (age order, pass and retirement pickers),
+                    kls_tracker_wb (writeback commits) and kls_tracker_send (pulls, pulled
+                    data, miss lines)
 kls_tag_pipe        the six-stage pipeline over the tag, replacement and deletion-map arrays
 kls_partition       way masks, occupancy bounds, per-partition tree pseudo-LRU, victim choice
 kls_data_array      four single-port banks of 288 bits, SECDED per 64-bit word

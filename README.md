@@ -95,13 +95,12 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full build misses 320 MHz before placement by 280 ps at the slow corner (`make synth`, second attempt; the first missed by 358 ps). The failing paths run from the partition occupancy through the S3 decision into the writeback buffer's availability flags, and need the reservation registered into S4.
 - Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
 - No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
-- A read that finds its line in a writeback entry waits for the memory write and its B response instead of taking the data from the entry. This is correct but slower.
 - A correctable data error is corrected on every read, but the corrected data is not written back, and an uncorrectable data read does not set the tag's poison bits. The data array's check bits keep such a line poisoned.
 - An uncorrectable tag entry stays in the array, is reported on every pass over its set and still counts in its partition's occupancy.
 - Error reports beyond the core's four-entry error queue are dropped without a count, and error reports from several units in the same cycle keep only one on the event port. The slice asserts that the second case does not happen, and it has not fired in the tests.
 - The protocol models' list of rules (see the protocol model notes) is not yet folded into the specification. One rule differs: the models hold a way in use from the admission of a request to its line, while the design and the specification hold it from the request's lookup pass.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - The ports of `kls_ingress` and `kls_regs` are declared in the module body, and the core takes the partition configuration and the admission record as plain vectors, because the slice types come from a macro that cannot be used in an ANSI port list.
-- `kls_ingress`, `kls_regs`, `kls_tag_pipe` and `kls_tracker` are at or past the guideline of about 600 lines of logic per file.
+- `kls_ingress`, `kls_regs` and `kls_tag_pipe` are at or past the guideline of about 600 lines of logic per file.
 - The `coverage`, `formal` and `pnr` targets are not written yet.
 - `make test` takes about 10 minutes on 8 cores, mostly Verilator builds and the random top-level tests, so on a 2-core machine it will take well over the 10-minute aim.
