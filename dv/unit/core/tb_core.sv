@@ -910,7 +910,9 @@ module tb_core;
   function automatic bit line_queued(line_addr_t addr);
     for (int unsigned index = 0; index < WbEntries; index++) begin
       if (wb_entries[index].busy && wb_entries[index].committed &&
-          wb_entries[index].addr == addr && wb_entries[index].data == reference_line(addr)) begin
+          wb_entries[index].addr == addr && wb_entries[index].data == reference_line(
+              addr
+          )) begin
         return 1'b1;
       end
     end
@@ -1107,23 +1109,33 @@ module tb_core;
       check(trackers[mem_rd_trk].busy && trackers[mem_rd_trk].addr == mem_rd_addr,
             "forwarded read for the wrong line");
       check(wb_entries[wb_rd_idx].data_addr == mem_rd_addr, $sformatf(
-            "line %h forwarded from entry %0d, which holds line %h", mem_rd_addr, wb_rd_idx,
-            wb_entries[wb_rd_idx].data_addr));
+            "line %h forwarded from entry %0d, which holds line %h",
+            mem_rd_addr,
+            wb_rd_idx,
+            wb_entries[wb_rd_idx].data_addr
+            ));
       // The entry may already be reserved again, by this read's own no-allocate reservation
-      check(!(wb_entries[wb_rd_idx].busy && !wb_entries[wb_rd_idx].committed &&
-              wb_entries[wb_rd_idx].evict && wb_entries[wb_rd_idx].addr == mem_rd_addr), $sformatf(
-            "line %h forwarded from entry %0d before its eviction is done", mem_rd_addr, wb_rd_idx));
+      check(
+          !(wb_entries[wb_rd_idx].busy && !wb_entries[wb_rd_idx].committed &&
+              wb_entries[wb_rd_idx].evict && wb_entries[wb_rd_idx].addr == mem_rd_addr),
+          $sformatf(
+          "line %h forwarded from entry %0d before its eviction is done", mem_rd_addr, wb_rd_idx));
       // A no-allocate unique read reserves a newer entry of its own line for its CompAckData
       for (int unsigned index = 0; index < WbEntries; index++) begin
-        check(!(wb_entries[index].busy && wb_entries[index].committed &&
+        check(
+            !(wb_entries[index].busy && wb_entries[index].committed &&
                 wb_entries[index].addr == mem_rd_addr &&
-                wb_entries[index].serial > wb_entries[wb_rd_idx].serial), $sformatf(
-              "line %h forwarded from entry %0d while entry %0d is newer", mem_rd_addr,
-              wb_rd_idx, index));
+                wb_entries[index].serial > wb_entries[wb_rd_idx].serial),
+            $sformatf(
+            "line %h forwarded from entry %0d while entry %0d is newer",
+            mem_rd_addr,
+            wb_rd_idx,
+            index
+            ));
       end
       lb_write(mem_rd_trk, wb_entries[wb_rd_idx].data, '0);
-      done.due = cycle + 3;
-      done.trk = mem_rd_trk;
+      done.due  = cycle + 3;
+      done.trk  = mem_rd_trk;
       done.data = 1'b0;
       forward_done.push_back(done);
       forwards_seen++;
@@ -1220,8 +1232,7 @@ module tb_core;
               wb_entries[wb_commit_idx].addr
               ) || !wb_entries[wb_commit_idx].evict || line_held_dirty(
               wb_entries[wb_commit_idx].addr) || line_queued(wb_entries[wb_commit_idx].addr),
-              $sformatf(
-              "line %h dropped without its write", wb_entries[wb_commit_idx].addr));
+              $sformatf("line %h dropped without its write", wb_entries[wb_commit_idx].addr));
         wb_entries[wb_commit_idx].busy = 1'b0;
         wb_freed_next = 1'b1;
       end
@@ -1335,7 +1346,7 @@ module tb_core;
         if (ack.data) begin
           snoops[ack.trk].data = 1'b1;
           if (snoops[ack.trk].to_wb) begin
-            wb_entries[snoops[ack.trk].wb_idx].data  = ack.line;
+            wb_entries[snoops[ack.trk].wb_idx].data = ack.line;
             wb_entries[snoops[ack.trk].wb_idx].acked = 1'b1;
             wb_entries[snoops[ack.trk].wb_idx].data_addr = wb_entries[snoops[ack.trk].wb_idx].addr;
           end else begin
@@ -2436,7 +2447,7 @@ module tb_core;
 
   // Reads of lines whose eviction is still in a writeback entry
   task automatic test_forward();
-    line_addr_t  lines[Ways];
+    line_addr_t lines[Ways];
     int unsigned reads_before;
     int unsigned forwards_before;
     start_test("forward");
@@ -2459,8 +2470,8 @@ module tb_core;
       wait_answer(3, line_in_set(77, 40 + way), 5_000);
     end
     repeat (20) @(posedge clk);
-    check(writes.size() == Ways, $sformatf("%0d of %0d evictions wait for their write",
-                                           writes.size(), Ways));
+    check(writes.size() == Ways, $sformatf(
+          "%0d of %0d evictions wait for their write", writes.size(), Ways));
     reads_before = lines_read;
     forwards_before = forwards_seen;
     for (int unsigned way = 0; way < Ways; way++) begin
@@ -2476,7 +2487,10 @@ module tb_core;
              forwards_seen - forwards_before, Ways, lines_read - reads_before);
     check(forwards_seen - forwards_before == Ways && lines_read == reads_before, $sformatf(
           "%0d of %0d reads forwarded, %0d lines read from memory",
-          forwards_seen - forwards_before, Ways, lines_read - reads_before));
+          forwards_seen - forwards_before,
+          Ways,
+          lines_read - reads_before
+          ));
     wait_writes(5_000);
     final_checks();
   endtask
@@ -2805,8 +2819,7 @@ module tb_core;
     if (selected("random_conflict")) test_random("random_conflict", 96, 4, 20_000, 10);
     if (selected("random_wide")) test_random("random_wide", 3072, 256, 20_000, 20);
     if (selected("forward")) test_forward();
-    if (selected("random_slow_writes"))
-      test_random("random_slow_writes", 96, 4, 20_000, 10, 300);
+    if (selected("random_slow_writes")) test_random("random_slow_writes", 96, 4, 20_000, 10, 300);
     check(tests_run != 0, $sformatf("no test is named %s", only_test));
     if (errors == 0) begin
       $display("tb_core: PASS");
