@@ -104,7 +104,7 @@ A victim with private holders is invalidated in them with SnpInvalidate. A dirty
 
 A writeback entry frees after its last W beat. The line address stays in a 48-entry pending-write table, indexed by AWID, until the B response, and a read of that line waits until then. Writes leave in commit order, and a write waits while an earlier write of its line is in the table, so writes to one line never overlap on AXI.
 
-A read that misses and finds its line still in a writeback entry takes the data from there. The entry compare runs at S1 and gives the newest entry of the line. At S4 the miss sends the entry index to the memory port instead of a memory read. The port copies the whole line with its poison bits from the entry into a register, the line buffer takes it as a fourth source, and the port reports the line readable three cycles after S4, as for a memory read. The copy needs no lock on the entry. The entry was committed when S1 compared it, and its data changes only after it frees, is reserved again at S3 and takes victim data at S5, which is never before the copy. An entry that an eviction still fills belongs to an active tracker, so the read sleeps behind that tracker instead.
+A read that misses and finds its line still in a writeback entry takes the data from there. The entry compare runs at S1 and gives the newest entry of the line. At S4 the miss sends the entry index to the memory port instead of a memory read. The port copies the whole line with its poison bits from the entry into a register, the line buffer takes it as a fourth source, and the port reports the line readable three cycles after S4, as for a memory read. The copy needs no lock on the entry. The entry was committed when S1 compared it, and its data changes only after it frees, is reserved again at S3 and takes victim data at S5, which is never before the copy. An entry that an eviction still fills belongs to an active tracker, so the read sleeps behind that tracker instead. A read that hits in the slice ignores the entries, because a copy in the slice is never older than an entry of its line. S2 marks the reads that may forward, so the S3 decision only masks the waits on the entry and on a pending write with that flag.
 
 A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory.
 
