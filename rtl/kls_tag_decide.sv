@@ -256,6 +256,7 @@ module kls_tag_decide #(
       .ahead_tracker_i(s4_q.hold.tracker),
       .pending_i(s3_q.pending & ~pw_done_mask_i),
       .wb_hit_i(s3_q.wb_hit),
+      .forward_i(s3_q.forward),
       .wb_freed_i(s3_q.wb_freed || wb_freed_i),
       .data_rsp_i(data_rsp),
       .comp_rsp_i(comp_rsp),
@@ -378,6 +379,8 @@ module kls_tag_decide #(
 
     // Memory read and snoops
     s4_d.mem_read = commit_lookup && alloc;
+    s4_d.forward = s3_q.forward;
+    s4_d.forward_idx = s3_q.wb_idx;
     if (commit_lookup && snoop) begin
       s4_d.snoop = 1'b1;
       s4_d.snoop_op = snoop_op;

@@ -59,6 +59,7 @@ module kls_tag_pipe #(
     output logic                                               mem_rd_valid_o,
     output logic [            kls_pkg::tracker_width(Cfg)-1:0] mem_rd_trk_o,
     output logic [          kls_pkg::line_addr_width(Cfg)-1:0] mem_rd_addr_o,
+    output logic                                               mem_rd_fwd_o,
     input  logic                                               wb_avail_evict_i,
     input  logic                                               wb_avail_other_i,
     output logic                                               wb_alloc_valid_o,
@@ -144,6 +145,7 @@ module kls_tag_pipe #(
     trk_vec_t  victim_match;
     way_mask_t held;
     logic      wb_hit;
+    wb_idx_t   wb_idx;
     pw_vec_t   pending;
     logic      wb_freed;
   } s2_t;
@@ -231,6 +233,7 @@ module kls_tag_pipe #(
     s2_d.victim_match = trk_cmp_victim_i & ~retire_mask;
     s2_d.held = trk_cmp_held_i;
     s2_d.wb_hit = cmp_wb_hit_i;
+    s2_d.wb_idx = cmp_wb_idx_i;
     s2_d.pending = cmp_pw_vec_i & ~pw_done_mask;
     s2_d.wb_freed = wb_freed_i;
   end
@@ -340,6 +343,10 @@ module kls_tag_pipe #(
     s3_d.later_owner = s2_s5_victim ? s4_q.hold.tracker : s5_q.hold.tracker;
     s3_d.held = s2_held;
     s3_d.wb_hit = s2_q.wb_hit;
+    // Mark reads that take a missed line from a writeback entry
+    s3_d.forward = s2_q.wb_hit && s2_q.op.pass == kls_pkg::PassLookup &&
+        s2_q.op.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique, kls_pkg::ReqCleanUnique};
+    s3_d.wb_idx = s2_q.wb_idx;
     s3_d.pending = s2_q.pending & ~pw_done_mask;
     s3_d.wb_freed = s2_q.wb_freed || wb_freed_i;
     s3_d.row = s2_bypassed;
@@ -393,6 +400,8 @@ module kls_tag_pipe #(
   assign mem_rd_valid_o = s4_q.valid && s4_q.mem_read;
   assign mem_rd_trk_o = s4_q.op.tracker;
   assign mem_rd_addr_o = s4_q.op.addr;
+  assign mem_rd_fwd_o = s4_q.forward;
+  assign wb_rd_idx_o = s4_q.forward_idx;
 
   assign snp_send_valid_o = s4_q.valid && s4_q.snoop;
   assign snp_send_op_o = s4_q.snoop_op;
@@ -521,10 +530,9 @@ module kls_tag_pipe #(
     s5_poison_q <= s4_poison_q;
   end
 
-  assign wb_rd_idx_o = '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cmp_wb_idx_i, wb_rd_data_i, wb_rd_poison_i, written.poison};
+  assign unused_inputs = ^{wb_rd_data_i, wb_rd_poison_i, written.poison};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)

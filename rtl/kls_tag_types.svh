@@ -23,6 +23,8 @@
     trk_t later_owner; \
     way_mask_t held; \
     logic wb_hit; \
+    logic forward; \
+    wb_idx_t wb_idx; \
     pw_vec_t pending; \
     logic wb_freed; \
     set_row_t row; \
@@ -48,6 +50,8 @@
     logic da_we; \
     way_t da_way; \
     logic mem_read; \
+    logic forward; \
+    wb_idx_t forward_idx; \
     logic snoop; \
     kls_pkg::snp_op_e snoop_op; \
     line_addr_t snoop_addr; \
