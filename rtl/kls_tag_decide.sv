@@ -246,6 +246,7 @@ module kls_tag_decide #(
       .Cfg(Cfg)
   ) u_hazard (
       .lookup_i(lookup),
+      .hit_i(hit),
       .fill_i(fill),
       .line_i(line),
       .victim_match_i(s3_q.victim_match & ~retire_mask_i),

@@ -5,6 +5,7 @@ module kls_tag_hazard #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall
 ) (
     input logic                                     lookup_i,
+    input logic                                     hit_i,
     input logic                                     fill_i,
     input logic [kls_pkg::line_addr_width(Cfg)-1:0] line_i,
 
@@ -82,9 +83,10 @@ module kls_tag_hazard #(
     if (lookup_i && hazard_tracker) begin
       outcome_o = kls_core_pkg::OutSleep;
       sleep_o   = kls_core_pkg::SlpTracker;
-    end else if (lookup_i && hazard_pending && !forward_i) begin
-      // A read that finds its line in a writeback entry takes the data from there, and the
-      // entry's write is issued only after the pending one, so the pending write needs no wait.
+    end else if (lookup_i && !hit_i && hazard_pending && !forward_i) begin
+      // Only a miss that reads memory waits for the pending write. A hit needs no memory, and a
+      // read that finds its line in a writeback entry takes the data from there. Later writes of
+      // the line are issued only after the pending one.
       outcome_o = kls_core_pkg::OutSleep;
       sleep_o   = kls_core_pkg::SlpPending;
     end else if (lookup_i && wb_hit_i && !forward_i && wb_freed_i) begin
