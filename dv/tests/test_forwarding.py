@@ -209,6 +209,10 @@ async def read_in_window(dut, window, seed, entry):
         await env.wait([miss, reader], limit=5000)
         await settle(env)
 
+        # Let the writes of the line finish, because a read from the entry can end before its B
+        await env.until(lambda: len(watch.responses_of(line, start_cycle)) == len(watch.writes_of(line, start_cycle)),
+                        2000, f"the B of every write of {line:#x}")
+
         label = f"round {number} ({WINDOW_NAMES[window]}, reader core {reader_core})"
         env.log.info("%s: read accepted at cycle %d, answered at cycle %s, channel released at cycle %d, "
                      "AR of the line at cycles %s", label, reader.accepted, reader.answered_at_port, released,
@@ -361,3 +365,45 @@ async def write_from_entry_waiting_for_aw(dut):
 async def write_from_entry_waiting_for_w(dut):
     """A ReadUnique of a line whose writeback waits for WREADY takes it from the entry, without an AR."""
     await write_in_window(dut, "w", 90, entry=True)
+
+
+@cocotb.test()
+async def hit_on_forwarded_line_waiting_for_b(dut):
+    """A hit on a line taken from a writeback entry does not wait for that entry's B response."""
+    env, watch = await start(dut, 91, "hit_b")
+    slice_index, set_index = 0, 350
+    memory = env.memories[slice_index]
+    line, other, written = await dirty_victim(env, slice_index, set_index)
+    miss, start_cycle = await open_window(env, watch, slice_index, line, other, "aw")
+
+    # Take the line from the entry while AWREADY is held
+    first = env.request(6, RS, line, delay=1)
+    await env.wait(first, limit=HOLD_CYCLES)
+    env.check(not watch.writes_of(line, start_cycle), f"line {line:#x} written before AWREADY was released")
+
+    # Hold its B response, then let the write go
+    memory.hold("b")
+    memory.hold("aw", False)
+    await env.until(lambda: watch.writes_of(line, start_cycle), 1000, f"the AW transfer of line {line:#x}")
+    accepted = watch.writes_of(line, start_cycle)[0]
+    await env.until(lambda: watch.last_beat_after(slice_index, accepted), 1000, f"the last W beat of {line:#x}")
+    await env.wait(miss, limit=5000)
+
+    # Read the line again: it hits and needs no memory
+    second = env.request(7, RS, line, delay=1)
+    released = await hold_until(env, slice_index, "b", env.cycle, second.done.is_set)
+    await env.wait(second, limit=5000)
+    await settle(env)
+    await env.until(lambda: len(watch.responses_of(line, start_cycle)) == len(watch.writes_of(line, start_cycle)),
+                    2000, f"the B of every write of {line:#x}")
+
+    env.log.info("second read accepted at cycle %s, answered at cycle %s, BVALID released at cycle %d",
+                 second.accepted, second.answered_at_port, released)
+    env.check(first.data == written and second.data == written, "a read did not return the written-back data")
+    env.check(second.answered_at_port is not None and second.answered_at_port < released,
+              f"the hit was answered at cycle {second.answered_at_port}, not before BVALID was released at "
+              f"cycle {released}")
+    env.check(not watch.reads_of(line, start_cycle), f"line {line:#x} was read from memory")
+    check_write_order(env, watch, line, start_cycle, "hit during B")
+    env.raise_errors()
+    await env.finish()
