@@ -325,7 +325,7 @@ The following cases arise where requests meet on one line or resource:
 * A snoop meets a WriteBack or Evict in flight: if the slice admitted the other request first, the core answers its snoop (with AckData for a modified line), and the WriteBack's data is later dropped because the directory no longer names the core as owner. If the WriteBack was admitted first, its data is written before the other request takes effect. The RspPull of a WriteBack is sent only after every earlier request to the line has retired, and after any miss that chose the line as its victim has retired, because a core that answered the pull no longer holds the data and could not give it to a snoop of that request or of that eviction.
 * A request meets the eviction of its line: the victim keeps its tag entry until the fill of the miss that chose it. A request whose line is being evicted waits until that miss retires, and then misses and reads the line again (from the writeback entry or after the memory write, as below).
 * An upgrade meets an invalidation: two cores share a line and both send CleanUnique. The first admitted invalidates the second. The second is then no longer named by the directory and is answered DataUnique, after the first's line is invalidated in turn.
-* A read (ReadShared, ReadUnique, or CleanUnique served as a read) that misses and finds its line in a writeback entry takes the line from the entry and sends no AR for it. This holds while the entry waits for its AW and while its W beats are sent. The read allocates as any miss does, and the new copy in the slice is clean because the entry still writes the line to memory. Poison bits of the entry travel with the line. Once the entry is freed after its last W beat, the line is only in the pending-write table, and a read waits for the B response before it reads memory. A read never takes the line from an entry whose eviction still collects its snoop acks, because the read waits until that eviction retires. A WriteBack or Evict that finds its line in a writeback entry waits until the entry is freed. No request reads stale data from memory.
+* A read (ReadShared, ReadUnique, or CleanUnique served as a read) that misses and finds its line in a writeback entry takes the line from the entry and sends no AR for it. This holds while the entry waits for its AW and while its W beats are sent. The read allocates as any miss does, and the new copy in the slice is clean because the entry still writes the line to memory. Poison bits of the entry travel with the line. Once the entry is freed after its last W beat, a read that misses waits for the B response before it reads memory. A request that hits does not wait for a memory write of its line, because it needs no memory, and a later write of the line is issued only after the B of the earlier one. A read never takes the line from an entry whose eviction still collects its snoop acks, because the read waits until that eviction retires. A WriteBack or Evict that finds its line in a writeback entry waits until the entry is freed. No request reads stale data from memory.
 * A full ingress buffer lowers the ready bits of the partitions at their limit only. Trackers, writeback entries, snoop and response slots that are full delay requests without any message at the ports.
 
 Ingress limits and arbitration
