@@ -193,3 +193,28 @@ The fixes above, and the ingress changes made while the fairness target was meas
      - specification gap
      - The rules are now in the interface specification, in one wording.
      - ingress unit testbench; ``test_targets.target_fairness``
+
+Review of the timing and forwarding changes
+-------------------------------------------
+
+The pipeline was changed to meet the clock (registered occupancy-limit flags read at S3, compares moved into S2, the writeback reservation registered into S4), and reads now take a line from its writeback entry. Both changes were reviewed in the same way. The reviewer also ran the old and the new partition and writeback-buffer logic in lockstep on random traffic, with way-mask and occupancy-limit changes in mid-traffic, and found no difference in 1.2 million cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A read takes line L from its writeback entry and allocates it. The entry sends its last W beat and frees, and the write waits for its B response. A second core's ReadShared of L hits, but it sleeps on the pending write until B arrives, although it needs no memory.
+     - latency
+     - Only a miss that reads memory waits for a pending write of its line. A later write of the line is still issued only after that B.
+     - ``test_forwarding.hit_on_forwarded_line_waiting_for_b``
+   * - T2
+     - A dirty line is evicted while AWREADY is held, and a read takes it from the entry. The fill reports the line clean while memory still holds the old value, which contradicts the event port's definition of ``line_dirty``.
+     - specification gap
+     - ``line_dirty`` is defined against the memory writes that the slice has already queued for the line.
+     - interface specification, Event port; ``test_forwarding`` cases
