@@ -141,7 +141,12 @@ module kls_core #(
     output logic                                        error_valid_o,
     output kls_pkg::err_e                               error_o,
     output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o,
-    output logic          [kls_pkg::way_width(Cfg)-1:0] error_way_o
+    output logic          [kls_pkg::way_width(Cfg)-1:0] error_way_o,
+
+    // Sharer pool
+    output logic [Cfg.partitions-1:0][10:0] pool_used_o,
+    output logic [Cfg.partitions-1:0] pool_available_o,
+    output logic [1:0] snp_held_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -171,6 +176,17 @@ module kls_core #(
   kls_pkg::err_e data_error;
   way_t          data_error_way;
   set_t          pipe_error_set;
+  logic          pool_error_valid;
+  kls_pkg::err_e pool_error;
+  set_t          pool_error_set;
+  way_t          pool_error_way;
+  logic          credit_grant;
+  logic          pool_convert;
+  part_t         pool_convert_part;
+  logic          pool_free;
+  part_t         pool_free_part;
+  logic          pool_return;
+  part_t         pool_return_part;
 
   kls_tracker #(
       .Cfg          (Cfg),
@@ -341,7 +357,48 @@ module kls_core #(
       .data_error_valid_o(data_error_valid),
       .data_error_o      (data_error),
       .data_error_way_o  (data_error_way),
-      .error_set_o       (pipe_error_set)
+      .error_set_o       (pipe_error_set),
+      .credit_grant_i    (credit_grant),
+      .credit_tracker_i  (admit_i.tracker),
+      .pool_take_o       (pool_convert),
+      .pool_take_part_o  (pool_convert_part),
+      .pool_free_o       (pool_free),
+      .pool_free_part_o  (pool_free_part),
+      .pool_return_o     (pool_return),
+      .pool_return_part_o(pool_return_part),
+      .snp_held_o        (snp_held_o),
+      .pool_error_valid_o(pool_error_valid),
+      .pool_error_o      (pool_error),
+      .pool_error_set_o  (pool_error_set),
+      .pool_error_way_o  (pool_error_way)
+  );
+
+  // Sharer pool credits, taken by ReadShared at admission
+  logic [Cfg.partitions-1:0][10:0] pool_quota;
+
+  always_comb begin
+    for (int unsigned part = 0; part < Cfg.partitions; part++) begin
+      pool_quota[part] = part_cfg_i[part].pool_quota;
+    end
+  end
+
+  kls_pool_credit #(
+      .Cfg(Cfg)
+  ) u_pool_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .quota_i       (pool_quota),
+      .available_o   (pool_available_o),
+      .request_i     (admit_valid_i && admit_i.op == kls_pkg::ReqReadShared),
+      .request_part_i(admit_i.part),
+      .grant_o       (credit_grant),
+      .return_i      (pool_return),
+      .return_part_i (pool_return_part),
+      .convert_i     (pool_convert),
+      .convert_part_i(pool_convert_part),
+      .free_i        (pool_free),
+      .free_part_i   (pool_free_part),
+      .held_o        (pool_used_o)
   );
 
   assign retire_valid_o = retire_valid;
@@ -355,7 +412,7 @@ module kls_core #(
     way_t          way;
   } error_t;
 
-  localparam int unsigned ErrorSources = 4;
+  localparam int unsigned ErrorSources = 5;
   localparam int unsigned ErrorSlots = 4;
   localparam int unsigned ErrorCountWidth = $clog2(ErrorSlots + 1);
 
@@ -370,7 +427,10 @@ module kls_core #(
   assign error_in[1] = '{code: data_error, set: pipe_error_set, way: data_error_way};
   assign error_in[2] = '{code: tracker_error, set: '0, way: '0};
   assign error_in[3] = '{code: ack_error, set: '0, way: '0};
-  assign error_in_valid = {ack_error_valid, tracker_error_valid, data_error_valid, tag_error_valid};
+  assign error_in[4] = '{code: pool_error, set: pool_error_set, way: pool_error_way};
+  assign error_in_valid = {
+    pool_error_valid, ack_error_valid, tracker_error_valid, data_error_valid, tag_error_valid
+  };
 
   always_comb begin
     error_queue = error_queue_q;
@@ -412,6 +472,10 @@ module kls_core #(
   assign unused_enable = enable_i;
 
 `ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_valid_i |-> credit_grant == admit_i.pool_credit)
+  else $error("kls_core: admission of tracker %0d disagrees with its pool credit", admit_i.tracker);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(error_count_q) <= ErrorSlots)
   else $error("kls_core: error queue count %0d", error_count_q);
 `endif

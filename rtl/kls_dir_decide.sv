@@ -14,6 +14,12 @@ module kls_dir_decide #(
     input entry_t           [                Cfg.ways-1:0] lines_i,
     input logic             [                Cfg.ways-1:0] victim_select_i,
 
+    // Sharer pool vector of the entry, every core when uncorrectable
+    input logic [                     Cfg.cores-1:0] pool_vector_i,
+    input logic                                      pool_good_i,
+    input logic                                      pool_draw_i,
+    input logic [kls_pkg::pool_index_width(Cfg)-1:0] pool_take_index_i,
+
     // Responses
     output logic                data_rsp_o,
     output kls_pkg::core_data_e data_type_o,
@@ -26,6 +32,11 @@ module kls_dir_decide #(
     output logic   entry_write_o,
     output entry_t entry_o,
     output logic   write_data_o,
+
+    // Pool entry of the hit way
+    output logic                 pool_write_o,
+    output logic [Cfg.cores-1:0] pool_write_vector_o,
+    output logic                 pool_free_o,
 
     // Pull of WriteBack data after the lookup
     output logic pull_o,
@@ -82,15 +93,25 @@ module kls_dir_decide #(
   core_vec_t  requester;
   core_vec_t  others;
   logic       owned_by_requester;
+  logic       entry_pool;
+  logic       pool_named;
+  logic       pool_last;
   tag_entry_t entry;
   tag_entry_t updated;
 
   assign entry = tag_entry_t'(entry_i);
-  assign line_holders = holders(entry.valid, entry.dir_mode, entry.dir);
+  assign entry_pool = entry.valid && entry.dir_mode == kls_pkg::DirPool;
+  assign line_holders = entry_pool ? pool_vector_i : holders(
+      entry.valid, entry.dir_mode, entry.dir
+  );
   assign requester = core_vec_t'(1) << core_i;
   assign others = line_holders & ~requester;
   assign owned_by_requester = entry.valid && entry.dir_mode == kls_pkg::DirOwner &&
       core_t'(entry.dir) == core_i;
+
+  // Requester's bit in a good pool vector, and whether it is the last
+  assign pool_named = pool_good_i && (pool_vector_i & requester) != '0;
+  assign pool_last = others == '0;
 
   // Decide the responses and the new directory state
   always_comb begin
@@ -108,6 +129,9 @@ module kls_dir_decide #(
     snoop_op_o = kls_pkg::SnpInvalidate;
     snoop_targets_o = '0;
     alloc_o = 1'b0;
+    pool_write_o = 1'b0;
+    pool_write_vector_o = line_holders | requester;
+    pool_free_o = 1'b0;
 
     if (pass_i == kls_pkg::PassComplete && op_i == kls_pkg::ReqWriteBack) begin
       // Write the pulled data if the sender still owns the line
@@ -119,6 +143,32 @@ module kls_dir_decide #(
         updated.dirty = 1'b1;
         updated.dir_mode = kls_pkg::DirNone;
         updated.dir = '0;
+      end else if (hit_i && entry_pool && pool_named) begin
+        // Drop the sender from the pool vector as an Evict does
+        entry_write_o = 1'b1;
+        pool_write_vector_o = others;
+        pool_write_o = !pool_last;
+        pool_free_o = pool_last;
+        if (pool_last) begin
+          updated.dir_mode = kls_pkg::DirNone;
+          updated.dir = '0;
+        end
+      end
+    end else if (pass_i == kls_pkg::PassComplete && entry_pool && op_i != kls_pkg::ReqReadShared) begin
+      // Finish an invalidation under a pool pointer
+      // Acks from pool holders bring no data that the slice keeps, because a pool vector names no
+      // owner.
+      compack_o = 1'b1;
+      entry_write_o = 1'b1;
+      pool_free_o = 1'b1;
+      updated.dir_mode = kls_pkg::DirOwner;
+      updated.dir = dir_payload_t'(core_i);
+      if (op_i == kls_pkg::ReqCleanUnique && pool_named) begin
+        comp_rsp_o  = 1'b1;
+        comp_type_o = kls_pkg::RspComp;
+      end else begin
+        data_rsp_o  = 1'b1;
+        data_type_o = kls_pkg::DataUnique;
       end
     end else if (pass_i == kls_pkg::PassComplete) begin
       // Finish after the snoop acks
@@ -130,7 +180,12 @@ module kls_dir_decide #(
       if (ack_data_i) begin
         updated.dirty = 1'b1;
       end
-      if (op_i == kls_pkg::ReqReadShared) begin
+      if (op_i == kls_pkg::ReqReadShared && pool_draw_i) begin
+        data_type_o = kls_pkg::DataShared;
+        updated.dir_mode = kls_pkg::DirPool;
+        updated.dir = dir_payload_t'(pool_take_index_i);
+        pool_write_o = 1'b1;
+      end else if (op_i == kls_pkg::ReqReadShared) begin
         data_type_o = kls_pkg::DataShared;
         updated.dir_mode = kls_pkg::DirCluster;
         updated.dir = dir_payload_t'(clusters_of(line_holders | requester));
@@ -159,6 +214,10 @@ module kls_dir_decide #(
                 updated.dir = dir_payload_t'(core_i);
               end
               kls_pkg::DirOwner: data_type_o = kls_pkg::DataExclusive;
+              kls_pkg::DirPool: begin
+                data_type_o  = kls_pkg::DataShared;
+                pool_write_o = pool_good_i;
+              end
               default: begin
                 data_type_o = kls_pkg::DataShared;
                 updated.dir_mode = kls_pkg::DirCluster;
@@ -178,6 +237,19 @@ module kls_dir_decide #(
             snoop_o = 1'b1;
             snoop_op_o = kls_pkg::SnpInvalidate;
             snoop_targets_o = others;
+          end else if (entry_pool) begin
+            compack_o = 1'b1;
+            entry_write_o = 1'b1;
+            pool_free_o = 1'b1;
+            updated.dir_mode = kls_pkg::DirOwner;
+            updated.dir = dir_payload_t'(core_i);
+            if (op_i == kls_pkg::ReqCleanUnique && pool_named) begin
+              comp_rsp_o  = 1'b1;
+              comp_type_o = kls_pkg::RspComp;
+            end else begin
+              data_rsp_o  = 1'b1;
+              data_type_o = kls_pkg::DataUnique;
+            end
           end else begin
             data_rsp_o = 1'b1;
             data_type_o = kls_pkg::DataUnique;
@@ -197,6 +269,15 @@ module kls_dir_decide #(
             entry_write_o = 1'b1;
             updated.dir_mode = kls_pkg::DirNone;
             updated.dir = '0;
+          end else if (hit_i && entry_pool && pool_named) begin
+            entry_write_o = 1'b1;
+            pool_write_vector_o = others;
+            pool_write_o = !pool_last;
+            pool_free_o = pool_last;
+            if (pool_last) begin
+              updated.dir_mode = kls_pkg::DirNone;
+              updated.dir = '0;
+            end
           end
         end
         default: begin

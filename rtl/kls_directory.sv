@@ -11,6 +11,7 @@ module kls_directory #(
 
     // Snoops from S4
     output logic                                                       snp_avail_o,
+    input  logic             [                                    1:0] snp_held_i,
     input  logic                                                       snp_send_valid_i,
     input  kls_pkg::snp_op_e                                           snp_send_op_i,
     input  logic             [      kls_pkg::line_addr_width(Cfg)-1:0] snp_send_addr_i,
@@ -137,9 +138,10 @@ module kls_directory #(
   );
 
   // Offer a slot only if one is left after the snoop that S4 pushes now.
-  // S3 reserves in this cycle and pushes one cycle later, so it needs room beside that push.
-  assign snp_avail_o = (snoop_count + SnoopCountWidth'(snp_send_valid_i)) <
-      SnoopCountWidth'(SnoopSlots);
+  // S3 reserves in this cycle and pushes one cycle later, so it needs room beside that push. A
+  // victim under a pool pointer pushes two cycles later still, and holds its slot until then.
+  assign snp_avail_o = (snoop_count + SnoopCountWidth'(snp_send_valid_i) +
+                        SnoopCountWidth'(snp_held_i)) < SnoopCountWidth'(SnoopSlots);
 
   // Register the incoming ack
   always_ff @(posedge clk_i or negedge rst_ni) begin

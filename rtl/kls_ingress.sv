@@ -31,6 +31,7 @@ module kls_ingress #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                     maint_busy_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic   [             Cfg.partitions-1:0] pool_available_i,
     output logic                                     admit_valid_o,
     output admit_t                                   admit_o,
     input  logic                                     retire_valid_i,
@@ -368,7 +369,6 @@ module kls_ingress #(
         out_q.target_part <= grant_entry.target_part;
         out_q.target_core_valid <= grant_entry.target_core_valid;
         out_q.txn_id <= grant_entry.txn_id;
-        out_q.pool_credit <= 1'b0;
         if (grant_entry.op >= OpWidth'(kls_pkg::ReqIoWrite)) begin
           out_q.core <= '0;
           out_q.target_core <= grant_entry.core;
@@ -396,9 +396,11 @@ module kls_ingress #(
   assign core_req_ready_o = core_ready_q;
   assign io_req_ready_o = io_ready_q;
   assign admit_valid_o = admit;
+  // Take a pool credit for a ReadShared while its partition has one
   always_comb begin
     admit_o = out_q;
     admit_o.tracker = free_tracker_i;
+    admit_o.pool_credit = out_q.op == kls_pkg::ReqReadShared && pool_available_i[out_q.part];
   end
   assign error_valid_o = error_valid_q;
   assign error_o = error_valid_q ? kls_pkg::ErrBadOpcode : kls_pkg::ErrNone;

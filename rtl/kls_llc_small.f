@@ -8,6 +8,9 @@ rtl/kls_ingress_account.sv
 rtl/kls_ingress.sv
 rtl/kls_partition.sv
 rtl/kls_dir_decide.sv
+rtl/kls_pool.sv
+rtl/kls_pool_credit.sv
+rtl/kls_pool_port.sv
 rtl/kls_tag_arrays.sv
 rtl/kls_tag_hazard.sv
 rtl/kls_tag_decide.sv

@@ -101,6 +101,8 @@ module kls_slice #(
   part_t retire_part;
   logic ingress_error_valid;
   kls_pkg::err_e ingress_error;
+  part_vec_t pool_available;
+  logic [1:0] snp_held;
 
   // Initialization
   logic init_valid;
@@ -263,6 +265,7 @@ module kls_slice #(
       .free_valid_i    (free_valid),
       .free_tracker_i  (free_tracker),
       .maint_busy_i    (1'b0),
+      .pool_available_i(pool_available),
       .admit_valid_o   (admit_valid),
       .admit_o         (admit),
       .retire_valid_i  (retire_valid),
@@ -284,6 +287,9 @@ module kls_slice #(
       .enable_i           (enable_i),
       .part_cfg_i         (part_cfg_i),
       .occupancy_o        (occupancy_o),
+      .pool_used_o        (pool_used_o),
+      .pool_available_o   (pool_available),
+      .snp_held_o         (snp_held),
       .free_valid_o       (free_valid),
       .free_tracker_o     (free_tracker),
       .admit_valid_i      (admit_valid),
@@ -523,6 +529,7 @@ module kls_slice #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .snp_avail_o       (snp_avail),
+      .snp_held_i        (snp_held),
       .snp_send_valid_i  (snp_send_valid),
       .snp_send_op_i     (snp_send_op),
       .snp_send_addr_i   (snp_send_addr),
@@ -627,9 +634,6 @@ module kls_slice #(
   assign io_wdata_ready_o = 1'b0;
   assign io_rsp_valid_o = 1'b0;
   assign io_rsp_o = '0;
-
-  // Sharer pool not built yet
-  assign pool_used_o = '0;
 
   // Merge errors and commits into the event port
   event_t event_d;

@@ -14,6 +14,9 @@ module kls_tag_arrays #(
     input logic                               read_i,
     input logic [kls_pkg::set_width(Cfg)-1:0] read_set_i,
 
+    // Raw entries at S1, before their check
+    output entry_t [Cfg.ways-1:0] raw_o,
+
     // Decoded row at S2
     input  logic                s1_valid_i,
     output row_t                row_o,
@@ -155,6 +158,11 @@ module kls_tag_arrays #(
       .single_error_o(map_single),
       .double_error_o(map_double)
   );
+
+  // Pass the raw entries to the pool lookup
+  for (genvar way = 0; way < Ways; way++) begin : gen_raw
+    assign raw_o[way] = entry_t'(tag_rdata[way][TagBits-1:0]);
+  end
 
   // Hold the raw words for the S2 decode
   always_ff @(posedge clk_i) begin

@@ -38,7 +38,16 @@ module kls_tag_decide #(
     output logic                                           wb_alloc_valid_o,
     output logic                                           wb_alloc_evict_o,
     output logic [      kls_pkg::line_addr_width(Cfg)-1:0] wb_alloc_addr_o,
-    input  logic [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_alloc_idx_i
+    input  logic [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_alloc_idx_i,
+
+    // Sharer pool
+    input  logic [                     Cfg.cores-1:0] pool_read_vector_i,
+    input  logic                                      pool_read_corrected_i,
+    input  logic                                      pool_read_uncorrectable_i,
+    input  logic                                      pool_take_valid_i,
+    input  logic [kls_pkg::pool_index_width(Cfg)-1:0] pool_take_index_i,
+    output logic                                      pool_take_o,
+    input  logic                                      snoop_busy_i
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -186,35 +195,65 @@ module kls_tag_decide #(
     end
   end
 
+  // Take the pool vector from the read of S1 or from the write S2 found
+  core_vec_t pool_vector;
+  logic      pool_bad;
+  logic      pool_fixed;
+  logic      entry_pool;
+  logic      pool_used;
+  logic      pool_draw;
+  logic      pool_write;
+  core_vec_t pool_write_vector;
+  logic      pool_free;
+  logic      victim_pool;
+
+  assign pool_vector = s3_q.pool_from_ram ? pool_read_vector_i : s3_q.pool_vector;
+  assign pool_bad = s3_q.pool_from_ram && pool_read_uncorrectable_i;
+  assign pool_fixed = s3_q.pool_from_ram && pool_read_corrected_i;
+  assign entry_pool = entry.valid && entry.dir_mode == kls_pkg::DirPool &&
+      (lookup ? hit : complete && s3_q.op.hit);
+  assign pool_used = entry_pool && !(lookup && s3_q.op.op == kls_pkg::ReqWriteBack);
+
+  // Draw an entry for a ReadShared that completes with a credit of the line's own partition
+  assign pool_draw = complete && s3_q.op.op == kls_pkg::ReqReadShared && s3_q.credit &&
+      entry.part == s3_q.op.part && pool_take_valid_i;
+
   kls_dir_decide #(
       .Cfg    (Cfg),
       .entry_t(tag_entry_t)
   ) u_decide (
-      .pass_i            (s3_q.op.pass),
-      .op_i              (s3_q.op.op),
-      .core_i            (s3_q.op.core),
-      .hit_i             (complete ? s3_q.op.hit : hit),
-      .entry_i           (entry),
-      .ack_data_i        (s3_q.op.ack_data),
-      .lines_i           (row.tags),
-      .victim_select_i   (victim_select),
-      .data_rsp_o        (data_rsp),
-      .data_type_o       (data_type),
-      .data_from_buffer_o(data_from_buffer),
-      .comp_rsp_o        (comp_rsp),
-      .comp_type_o       (comp_type),
-      .compack_o         (compack),
-      .entry_write_o     (entry_write),
-      .entry_o           (entry_next),
-      .write_data_o      (write_data),
-      .pull_o            (pull),
-      .snoop_o           (snoop),
-      .snoop_op_o        (snoop_op),
-      .snoop_targets_o   (snoop_targets),
-      .alloc_o           (alloc),
-      .victim_targets_o  (victim_targets),
-      .victim_held_o     (victim_held),
-      .victim_wb_o       (victim_wb)
+      .pass_i             (s3_q.op.pass),
+      .op_i               (s3_q.op.op),
+      .core_i             (s3_q.op.core),
+      .hit_i              (complete ? s3_q.op.hit : hit),
+      .entry_i            (entry),
+      .ack_data_i         (s3_q.op.ack_data),
+      .lines_i            (row.tags),
+      .victim_select_i    (victim_select),
+      .pool_vector_i      (pool_vector),
+      .pool_good_i        (!pool_bad),
+      .pool_draw_i        (pool_draw),
+      .pool_take_index_i  (pool_take_index_i),
+      .data_rsp_o         (data_rsp),
+      .data_type_o        (data_type),
+      .data_from_buffer_o (data_from_buffer),
+      .comp_rsp_o         (comp_rsp),
+      .comp_type_o        (comp_type),
+      .compack_o          (compack),
+      .entry_write_o      (entry_write),
+      .entry_o            (entry_next),
+      .write_data_o       (write_data),
+      .pool_write_o       (pool_write),
+      .pool_write_vector_o(pool_write_vector),
+      .pool_free_o        (pool_free),
+      .pull_o             (pull),
+      .snoop_o            (snoop),
+      .snoop_op_o         (snoop_op),
+      .snoop_targets_o    (snoop_targets),
+      .alloc_o            (alloc),
+      .victim_targets_o   (victim_targets),
+      .victim_held_o      (victim_held),
+      .victim_wb_o        (victim_wb)
   );
 
   // Resources the pass needs
@@ -232,11 +271,13 @@ module kls_tag_decide #(
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;
+  assign victim_pool = victim_valid && victim_entry.dir_mode == kls_pkg::DirPool;
   assign need_wb_evict = victim_valid && victim_wb;
   assign need_wb_other = no_alloc && unique_op;
   assign need_snoop = (lookup && snoop) || victim_snoop;
 
   // Check hazards and resources
+  kls_core_pkg::outcome_e hazard_outcome;
   kls_core_pkg::outcome_e outcome;
   kls_core_pkg::sleep_e   sleep;
   trk_t                   hazard_owner;
@@ -267,11 +308,21 @@ module kls_tag_decide #(
       .snp_avail_i(snp_avail_i),
       .wb_avail_evict_i(wb_avail_evict_i),
       .wb_avail_other_i(wb_avail_other_i),
-      .outcome_o(outcome),
+      .outcome_o(hazard_outcome),
       .sleep_o(sleep),
       .owner_o(hazard_owner),
       .pending_idx_o(pending_idx)
   );
+
+  // Retry a pass whose pool vector is unknown, or whose snoop would meet a victim's late snoop
+  // S2 finds no vector when a victim took the read port or when the raw entry was stale. A victim
+  // under a pool pointer sends its snoop two cycles after S4, once its vector is read.
+  logic pool_retry;
+
+  assign pool_retry = (pool_used && !s3_q.pool_known) ||
+      (snoop_busy_i && ((lookup && snoop) || (victim_snoop && !victim_pool)));
+  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && pool_retry) ?
+      kls_core_pkg::OutRetry : hazard_outcome;
 
   logic commit;
   logic commit_lookup;
@@ -287,6 +338,7 @@ module kls_tag_decide #(
   assign wb_alloc_valid_o = commit_lookup && (need_wb_evict || need_wb_other);
   assign wb_alloc_evict_o = need_wb_evict;
   assign wb_alloc_addr_o = need_wb_evict ? {victim_entry.tag, s3_q.set} : line;
+  assign pool_take_o = commit && pool_draw;
 
   // Update replacement and occupancy
   assign touch = commit_lookup && read_op && (hit || allocate);
@@ -384,12 +436,31 @@ module kls_tag_decide #(
       s4_d.snoop_addr = line;
       s4_d.snoop_targets = snoop_targets;
     end else if (commit_lookup && victim_snoop) begin
-      s4_d.snoop = 1'b1;
+      s4_d.snoop = !victim_pool;
       s4_d.snoop_op = kls_pkg::SnpInvalidate;
       s4_d.snoop_addr = {victim_entry.tag, s3_q.set};
       s4_d.snoop_targets = victim_targets;
       s4_d.snoop_to_wb = need_wb_evict;
       s4_d.snoop_wb_idx = wb_alloc_idx_i;
+    end
+
+    // Pool entry of the line or of the victim
+    s4_d.pool_write = commit && !fill && (pool_write || (pool_fixed && pool_used && !pool_free));
+    s4_d.pool_write_index = pool_draw ? pool_take_index_i : pool_idx_t'(entry.dir);
+    s4_d.pool_write_vector = pool_write ? pool_write_vector : pool_vector;
+    s4_d.pool_free = (commit && !fill && pool_free) || (commit_lookup && victim_pool);
+    s4_d.pool_free_index = pool_idx_t'(victim_pool ? victim_entry.dir : entry.dir);
+    s4_d.pool_free_part = victim_pool ? victim_entry.part : entry.part;
+    s4_d.victim_pool = commit_lookup && victim_pool;
+    s4_d.pool_error = commit && pool_used && (pool_fixed || pool_bad);
+    s4_d.pool_error_code = pool_bad ? kls_pkg::ErrPoolFatal : kls_pkg::ErrPoolCorrected;
+    s4_d.pool_error_way = entry_way;
+
+    // Return or convert the credit of a ReadShared
+    // The lookup keeps the credit only when it snoops an owner, whose completion then uses it.
+    if (commit && s3_q.credit && s3_q.op.op == kls_pkg::ReqReadShared) begin
+      s4_d.credit_clear  = (lookup && !snoop) || complete;
+      s4_d.credit_return = (lookup && !snoop) || (complete && !pool_draw);
     end
 
     // S5 work
@@ -501,9 +572,18 @@ module kls_tag_decide #(
       !snoop_targets[s3_q.op.core])
   else $error("kls_tag_decide: snoop of line %h with a response or a bad target", line);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit && pool_used |-> s3_q.pool_known)
+  else $error("kls_tag_decide: pass of line %h committed without its pool vector", line);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (lookup && hit) || (complete && s3_q.op.hit) |-> entry.dir_mode != kls_pkg::DirPool)
-  else $error("kls_tag_decide: pool mode found before the pool exists");
+      commit && complete && s3_q.op.op == kls_pkg::ReqReadShared && s3_q.credit &&
+      entry.part == s3_q.op.part |-> pool_take_valid_i)
+  else $error("kls_tag_decide: credit of tracker %0d found no pool entry", s3_q.op.tracker);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_q.valid && pool_used && s4_q.valid && s4_q.pool_write |->
+      s4_q.pool_write_index != pool_idx_t'(entry.dir))
+  else $error("kls_tag_decide: pool entry %0d written by S4 while S3 reads it", entry.dir);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       complete && s3_q.op.hit |-> hits[entry_way])

@@ -118,7 +118,22 @@ module kls_tag_pipe #(
     output logic                                        data_error_valid_o,
     output kls_pkg::err_e                               data_error_o,
     output logic          [kls_pkg::way_width(Cfg)-1:0] data_error_way_o,
-    output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o
+    output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o,
+
+    // Sharer pool credits and events
+    input  logic                                            credit_grant_i,
+    input  logic          [kls_pkg::tracker_width(Cfg)-1:0] credit_tracker_i,
+    output logic                                            pool_take_o,
+    output logic          [   kls_pkg::part_width(Cfg)-1:0] pool_take_part_o,
+    output logic                                            pool_free_o,
+    output logic          [   kls_pkg::part_width(Cfg)-1:0] pool_free_part_o,
+    output logic                                            pool_return_o,
+    output logic          [   kls_pkg::part_width(Cfg)-1:0] pool_return_part_o,
+    output logic          [                            1:0] snp_held_o,
+    output logic                                            pool_error_valid_o,
+    output kls_pkg::err_e                                   pool_error_o,
+    output logic          [    kls_pkg::set_width(Cfg)-1:0] pool_error_set_o,
+    output logic          [    kls_pkg::way_width(Cfg)-1:0] pool_error_way_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -167,7 +182,27 @@ module kls_tag_pipe #(
     logic                tag_error;
     kls_pkg::err_e       tag_error_code;
     way_t                tag_error_way;
+    logic                victim_pool;
+    line_addr_t          snoop_addr;
+    logic                snoop_to_wb;
+    wb_idx_t             snoop_wb_idx;
+    logic                pool_error;
+    kls_pkg::err_e       pool_error_code;
+    way_t                pool_way;
   } s5_t;
+
+  typedef struct packed {
+    logic          valid;
+    logic          victim_pool;
+    trk_t          tracker;
+    set_t          set;
+    line_addr_t    snoop_addr;
+    logic          snoop_to_wb;
+    wb_idx_t       snoop_wb_idx;
+    logic          pool_error;
+    kls_pkg::err_e pool_error_code;
+    way_t          pool_way;
+  } s6_t;
 
   typedef struct packed {
     logic     write;
@@ -181,6 +216,8 @@ module kls_tag_pipe #(
   s3_t      s3_q;
   s4_t      s4_q;
   s5_t      s5_q;
+  s6_t      s6_q;
+  s6_t      s6_d;
   bypass_t  s5_bypass_q;
   bypass_t  w1_bypass_q;
   s1_t      s1_d;
@@ -235,9 +272,10 @@ module kls_tag_pipe #(
   end
 
   // S2: correct the row and apply writes it has not seen
-  set_row_t  s2_row_read;
-  way_mask_t s2_corrected;
-  logic      s2_map_corrected;
+  set_row_t              s2_row_read;
+  way_mask_t             s2_corrected;
+  logic                  s2_map_corrected;
+  tag_entry_t [Ways-1:0] s1_raw;
 
   kls_tag_arrays #(
       .Cfg    (Cfg),
@@ -248,6 +286,7 @@ module kls_tag_pipe #(
       .rst_ni           (rst_ni),
       .read_i           (s1_d.valid),
       .read_set_i       (s1_d.set),
+      .raw_o            (s1_raw),
       .s1_valid_i       (s1_q.valid),
       .row_o            (s2_row_read),
       .tag_corrected_o  (s2_corrected),
@@ -328,6 +367,44 @@ module kls_tag_pipe #(
   assign s2_w1_victim = s5_q.hold.valid && s5_q.hold.victim &&
       s5_q.hold.victim_addr == s2_q.op.addr;
 
+  // Find the pool pointer of the entry S3 works on
+  way_mask_t  s2_entry_select;
+  tag_entry_t s2_entry;
+  logic       s2_pool;
+  logic       s2_pool_known;
+  logic       s2_pool_from_ram;
+  core_vec_t  s2_pool_vector;
+
+  assign s2_entry_select = (s2_q.op.pass == kls_pkg::PassLookup) ? tag_hits(
+      s2_bypassed.tags, s2_bypassed.fatal, s2_tag
+  ) : way_mask_t'(1) << s2_q.op.way;
+
+  always_comb begin
+    s2_entry = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      s2_entry |= s2_bypassed.tags[way] & {$bits(tag_entry_t) {s2_entry_select[way]}};
+    end
+  end
+
+  assign s2_pool = s2_q.valid && !s2_q.init && s2_entry_select != '0 && s2_entry.valid &&
+      s2_entry.dir_mode == kls_pkg::DirPool;
+
+  // Keep the credit of each tracker from its admission to its return or conversion
+  trk_vec_t credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      if (s4_q.valid && s4_q.credit_clear) begin
+        credit_q[s4_q.op.tracker] <= 1'b0;
+      end
+      if (credit_grant_i) begin
+        credit_q[credit_tracker_i] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     s3_d = '0;
     s3_d.valid = s2_q.valid;
@@ -348,7 +425,54 @@ module kls_tag_pipe #(
     s3_d.way_select = way_mask_t'(1) << s2_q.op.way;
     s3_d.corrected = s2_corrected;
     s3_d.map_corrected = s2_map_corrected && !s2_row_read.map_fatal;
+    s3_d.credit = credit_q[s2_q.op.tracker];
+    s3_d.pool_known = s2_pool_known;
+    s3_d.pool_from_ram = s2_pool_from_ram;
+    s3_d.pool_vector = s2_pool_vector;
   end
+
+  // Sharer pool: read at S1, bypass at S2, take at S3, write and free at S4
+  logic      pool_take_valid;
+  pool_idx_t pool_take_index;
+  logic      pool_take;
+  core_vec_t pool_read_vector;
+  logic      pool_read_corrected;
+  logic      pool_read_uncorrectable;
+
+  kls_pool_port #(
+      .Cfg    (Cfg),
+      .entry_t(tag_entry_t)
+  ) u_pool_port (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .s1_valid_i          (s1_q.valid && !s1_q.init),
+      .s1_tag_i            (s1_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth]),
+      .s1_raw_i            (s1_raw),
+      .s2_pool_i           (s2_pool),
+      .s2_index_i          (pool_idx_t'(s2_entry.dir)),
+      .s2_known_o          (s2_pool_known),
+      .s2_from_ram_o       (s2_pool_from_ram),
+      .s2_vector_o         (s2_pool_vector),
+      .read_vector_o       (pool_read_vector),
+      .read_corrected_o    (pool_read_corrected),
+      .read_uncorrectable_o(pool_read_uncorrectable),
+      .take_valid_o        (pool_take_valid),
+      .take_index_o        (pool_take_index),
+      .take_i              (pool_take),
+      .write_i             (s4_q.valid && s4_q.pool_write),
+      .write_index_i       (s4_q.pool_write_index),
+      .write_vector_i      (s4_q.pool_write_vector),
+      .free_i              (s4_q.valid && s4_q.pool_free),
+      .free_index_i        (s4_q.pool_free_index),
+      .victim_read_i       (s4_q.valid && s4_q.victim_pool)
+  );
+
+  assign pool_take_o = pool_take;
+  assign pool_take_part_o = s3_q.op.part;
+  assign pool_free_o = s4_q.valid && s4_q.pool_free;
+  assign pool_free_part_o = s4_q.pool_free_part;
+  assign pool_return_o = s4_q.valid && s4_q.credit_return;
+  assign pool_return_part_o = s4_q.op.part;
 
   // S3: decide the pass
   kls_tag_decide #(
@@ -357,28 +481,35 @@ module kls_tag_pipe #(
       .s3_port_t (s3_t),
       .s4_port_t (s4_t)
   ) u_decide (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .part_cfg_i      (part_cfg_i),
-      .occupancy_o     (occupancy_o),
-      .s3_i            (s3_q),
-      .s4_i            (s4_q),
-      .s4_o            (s4_d),
-      .retire_mask_i   (retire_mask),
-      .pw_done_mask_i  (pw_done_mask),
-      .wb_freed_i      (wb_freed_i),
-      .lb_pipe_poison_i(lb_pipe_poison_i),
-      .data_avail_i    (data_avail_i),
-      .rsp_avail_i     (rsp_avail_i),
-      .snp_avail_i     (snp_avail_i),
-      .wb_avail_evict_i(wb_avail_evict_i),
-      .wb_avail_other_i(wb_avail_other_i),
-      .data_reserve_o  (data_reserve_o),
-      .rsp_reserve_o   (rsp_reserve_o),
-      .wb_alloc_valid_o(wb_alloc_valid_o),
-      .wb_alloc_evict_o(wb_alloc_evict_o),
-      .wb_alloc_addr_o (wb_alloc_addr_o),
-      .wb_alloc_idx_i  (wb_alloc_idx_i)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .part_cfg_i               (part_cfg_i),
+      .occupancy_o              (occupancy_o),
+      .s3_i                     (s3_q),
+      .s4_i                     (s4_q),
+      .s4_o                     (s4_d),
+      .retire_mask_i            (retire_mask),
+      .pw_done_mask_i           (pw_done_mask),
+      .wb_freed_i               (wb_freed_i),
+      .lb_pipe_poison_i         (lb_pipe_poison_i),
+      .data_avail_i             (data_avail_i),
+      .rsp_avail_i              (rsp_avail_i),
+      .snp_avail_i              (snp_avail_i),
+      .wb_avail_evict_i         (wb_avail_evict_i),
+      .wb_avail_other_i         (wb_avail_other_i),
+      .data_reserve_o           (data_reserve_o),
+      .rsp_reserve_o            (rsp_reserve_o),
+      .wb_alloc_valid_o         (wb_alloc_valid_o),
+      .wb_alloc_evict_o         (wb_alloc_evict_o),
+      .wb_alloc_addr_o          (wb_alloc_addr_o),
+      .wb_alloc_idx_i           (wb_alloc_idx_i),
+      .pool_read_vector_i       (pool_read_vector),
+      .pool_read_corrected_i    (pool_read_corrected),
+      .pool_read_uncorrectable_i(pool_read_uncorrectable),
+      .pool_take_valid_i        (pool_take_valid),
+      .pool_take_index_i        (pool_take_index),
+      .pool_take_o              (pool_take),
+      .snoop_busy_i             (s5_q.valid && s5_q.victim_pool)
   );
 
   assign lb_pipe_trk_o = s3_q.op.tracker;
@@ -393,13 +524,29 @@ module kls_tag_pipe #(
   assign mem_rd_trk_o = s4_q.op.tracker;
   assign mem_rd_addr_o = s4_q.op.addr;
 
-  assign snp_send_valid_o = s4_q.valid && s4_q.snoop;
-  assign snp_send_op_o = s4_q.snoop_op;
-  assign snp_send_addr_o = s4_q.snoop_addr;
-  assign snp_send_targets_o = s4_q.snoop_targets;
-  assign snp_send_trk_o = s4_q.op.tracker;
-  assign snp_send_to_wb_o = s4_q.snoop_to_wb;
-  assign snp_send_wb_idx_o = s4_q.snoop_wb_idx;
+  // Send the snoop of S4, or the late snoop of a victim under a pool pointer
+  // S3 retries a pass whose snoop would meet a late one, so at most one is sent.
+  always_comb begin
+    snp_send_valid_o = s4_q.valid && s4_q.snoop;
+    snp_send_op_o = s4_q.snoop_op;
+    snp_send_addr_o = s4_q.snoop_addr;
+    snp_send_targets_o = s4_q.snoop_targets;
+    snp_send_trk_o = s4_q.op.tracker;
+    snp_send_to_wb_o = s4_q.snoop_to_wb;
+    snp_send_wb_idx_o = s4_q.snoop_wb_idx;
+    if (s6_q.valid && s6_q.victim_pool) begin
+      snp_send_valid_o = 1'b1;
+      snp_send_op_o = kls_pkg::SnpInvalidate;
+      snp_send_addr_o = s6_q.snoop_addr;
+      snp_send_targets_o = pool_read_vector;
+      snp_send_trk_o = s6_q.tracker;
+      snp_send_to_wb_o = s6_q.snoop_to_wb;
+      snp_send_wb_idx_o = s6_q.snoop_wb_idx;
+    end
+  end
+
+  // Count the late snoops that hold a slot but are not sent yet
+  assign snp_held_o = 2'(s4_q.valid && s4_q.victim_pool) + 2'(s5_q.valid && s5_q.victim_pool);
 
   assign report_valid_o = s4_q.valid && !s4_q.init;
   assign report_o = report_port_t'(s4_q.report);
@@ -452,7 +599,42 @@ module kls_tag_pipe #(
     s5_d.tag_error = s4_q.tag_error;
     s5_d.tag_error_code = s4_q.tag_error_code;
     s5_d.tag_error_way = s4_q.tag_error_way;
+    s5_d.victim_pool = s4_q.victim_pool;
+    s5_d.snoop_addr = s4_q.snoop_addr;
+    s5_d.snoop_to_wb = s4_q.snoop_to_wb;
+    s5_d.snoop_wb_idx = s4_q.snoop_wb_idx;
+    s5_d.pool_error = s4_q.pool_error;
+    s5_d.pool_error_code = s4_q.pool_error_code;
+    s5_d.pool_way = s4_q.victim_pool ? s4_q.hold.way : s4_q.pool_error_way;
   end
+
+  // Stage after S5: vector of a victim under a pool pointer, pool errors
+  always_comb begin
+    s6_d = '0;
+    s6_d.valid = s5_q.valid;
+    s6_d.victim_pool = s5_q.victim_pool;
+    s6_d.tracker = s5_q.op.tracker;
+    s6_d.set = s5_q.set;
+    s6_d.snoop_addr = s5_q.snoop_addr;
+    s6_d.snoop_to_wb = s5_q.snoop_to_wb;
+    s6_d.snoop_wb_idx = s5_q.snoop_wb_idx;
+    s6_d.pool_error = s5_q.pool_error;
+    s6_d.pool_error_code = s5_q.pool_error_code;
+    s6_d.pool_way = s5_q.pool_way;
+  end
+
+  // Report pool errors of the line or of the victim
+  always_comb begin
+    pool_error_valid_o = s6_q.valid && s6_q.pool_error;
+    pool_error_o = s6_q.pool_error_code;
+    if (s6_q.valid && s6_q.victim_pool && (pool_read_corrected || pool_read_uncorrectable)) begin
+      pool_error_valid_o = 1'b1;
+      pool_error_o = pool_read_uncorrectable ? kls_pkg::ErrPoolFatal : kls_pkg::ErrPoolCorrected;
+    end
+  end
+
+  assign pool_error_set_o = s6_q.set;
+  assign pool_error_way_o = s6_q.pool_way;
 
 
   // S5: data out, victim data, responses
@@ -498,6 +680,7 @@ module kls_tag_pipe #(
       s3_q <= '0;
       s4_q <= '0;
       s5_q <= '0;
+      s6_q <= '0;
       s5_bypass_q <= '0;
       w1_bypass_q <= '0;
     end else begin
@@ -506,6 +689,7 @@ module kls_tag_pipe #(
       s3_q <= s3_d;
       s4_q <= s4_d;
       s5_q <= s5_d;
+      s6_q <= s6_d;
       s5_bypass_q <= '{write: s4_q.valid && s4_q.write, set: s4_q.set, row: s4_q.row};
       w1_bypass_q <= s5_bypass_q;
     end
@@ -549,6 +733,21 @@ module kls_tag_pipe #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       snp_send_valid_o |-> snp_send_targets_o != '0)
   else $error("kls_tag_pipe: snoop without targets");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s4_q.valid && s4_q.snoop && s6_q.valid && s6_q.victim_pool))
+  else $error("kls_tag_pipe: snoop of S4 meets the late snoop of tracker %0d", s6_q.tracker);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(credit_grant_i && s4_q.valid && s4_q.credit_clear && s4_q.op.tracker == credit_tracker_i))
+  else
+    $error(
+        "kls_tag_pipe: credit of tracker %0d granted while its old one clears", credit_tracker_i
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_grant_i |-> !credit_q[credit_tracker_i])
+  else $error("kls_tag_pipe: tracker %0d granted a second credit", credit_tracker_i);
 
   // Check the S2 precomputation against the stages it stands for
   assert property (@(posedge clk_i) disable iff (!rst_ni)

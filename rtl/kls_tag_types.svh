@@ -32,6 +32,10 @@
     way_mask_t way_select; \
     way_mask_t corrected; \
     logic map_corrected; \
+    logic credit; \
+    logic pool_known; \
+    logic pool_from_ram; \
+    core_vec_t pool_vector; \
   } s3_t; \
   typedef struct packed { \
     logic valid; \
@@ -73,6 +77,18 @@
     logic tag_error; \
     kls_pkg::err_e tag_error_code; \
     way_t tag_error_way; \
+    logic pool_write; \
+    pool_idx_t pool_write_index; \
+    core_vec_t pool_write_vector; \
+    logic pool_free; \
+    pool_idx_t pool_free_index; \
+    part_t pool_free_part; \
+    logic victim_pool; \
+    logic credit_clear; \
+    logic credit_return; \
+    logic pool_error; \
+    kls_pkg::err_e pool_error_code; \
+    way_t pool_error_way; \
   } s4_t;
 
 `endif

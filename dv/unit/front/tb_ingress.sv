@@ -90,6 +90,7 @@ module tb_ingress #(
       .free_valid_i    (free_valid),
       .free_tracker_i  (free_tracker),
       .maint_busy_i    (1'b0),
+      .pool_available_i('0),
       .admit_valid_o   (admit_valid),
       .admit_o         (admit),
       .retire_valid_i  (retire_valid),
