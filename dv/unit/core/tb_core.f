@@ -5,6 +5,9 @@ rtl/kls_core_pkg.sv
 rtl/top/kls_llc_small_pkg.sv
 rtl/kls_partition.sv
 rtl/kls_dir_decide.sv
+rtl/kls_pool.sv
+rtl/kls_pool_credit.sv
+rtl/kls_pool_port.sv
 rtl/kls_tag_arrays.sv
 rtl/kls_tag_hazard.sv
 rtl/kls_tag_decide.sv

@@ -179,6 +179,9 @@ module tb_core;
   kls_pkg::err_e error_code;
   set_t error_set;
   way_t error_way;
+  logic [Partitions-1:0][10:0] pool_used;
+  part_vec_t pool_available;
+  logic [1:0] snp_held;
 
   kls_core #(
       .Cfg         (Cfg),
@@ -299,7 +302,10 @@ module tb_core;
       .error_valid_o      (error_valid),
       .error_o            (error_code),
       .error_set_o        (error_set),
-      .error_way_o        (error_way)
+      .error_way_o        (error_way),
+      .pool_used_o        (pool_used),
+      .pool_available_o   (pool_available),
+      .snp_held_o         (snp_held)
   );
 
   // Knobs of the current test
@@ -523,6 +529,7 @@ module tb_core;
   } snoop_t;
 
   snoop_t snoops[Trackers];
+  core_vec_t snoop_targets_of[line_addr_t];
   trk_t snoop_fifo[$];
   notice_t acks_done_queue[$];
   notice_t compack_queue[$];
@@ -702,8 +709,12 @@ module tb_core;
       MsgComp: begin
         check(pending.exists(line_key) && pending[line_key] == kls_pkg::ReqCleanUnique, $sformatf(
               "core %0d completion for line %h not requested", core, addr));
-        check(state_of(core, addr) inside {StExclusive, StModified}, $sformatf(
+        check(state_of(core, addr) inside {StShared, StExclusive, StModified}, $sformatf(
               "core %0d upgrade completes on line %h it does not hold", core, addr));
+        // A shared copy named in a pool vector becomes exclusive
+        if (state_of(core, addr) == StShared) begin
+          cache_state[line_key] = StExclusive;
+        end
         pending.delete(line_key);
         comp_seen++;
         if (wrong_compack[core]) begin
@@ -894,6 +905,42 @@ module tb_core;
       end
     end
     return -1;
+  endfunction
+
+  // Sharer pool vectors, read through the backdoor of the small build's flip-flop array
+  int pool_broken;
+  int unsigned pool_commits;
+  int unsigned pool_victims;
+
+  `define KLS_TB_POOL_WORD u_dut.u_pipe.u_pool_port.u_pool.u_vector_ram.gen_flops.mem_q
+
+  function automatic core_vec_t pool_vector(pool_idx_t index);
+    return core_vec_t'(`KLS_TB_POOL_WORD[index]);
+  endfunction
+
+  // Cores whose private cache holds a line
+  function automatic core_vec_t holders_of(line_addr_t addr);
+    core_vec_t cores;
+    for (int unsigned core = 0; core < Cores; core++) begin
+      cores[core] = state_of(core_t'(core), addr) != StInvalid;
+    end
+    return cores;
+  endfunction
+
+  // Pool pointer of a line in the event tag state, or -1
+  function automatic int pool_index_of(line_addr_t addr);
+    int row;
+    row = find_line(addr);
+    if (row < 0 || event_tags[row].dir_mode != kls_pkg::DirPool) begin
+      return -1;
+    end
+    return int'(event_tags[row].dir);
+  endfunction
+
+  function automatic kls_pkg::dir_mode_e dir_mode_of(line_addr_t addr);
+    int row;
+    row = find_line(addr);
+    return (row < 0) ? kls_pkg::DirNone : event_tags[row].dir_mode;
   endfunction
 
   // Free entries of the writeback buffer
@@ -1221,6 +1268,7 @@ module tb_core;
           addr: snp_send_addr
       };
       snoop_fifo.push_back(snp_send_trk);
+      snoop_targets_of[snp_send_addr] = snp_send_targets;
       snoops_sent++;
     end
     if (snoop_fifo.size() > 0 && chance(snoop_ready_percent)) begin
@@ -1433,6 +1481,12 @@ module tb_core;
     // Events and errors
     if (event_valid) begin
       take_event(event_record);
+      if (event_record.dir_mode == kls_pkg::DirPool) begin
+        pool_commits++;
+      end
+    end
+    if (snp_send_valid && u_dut.u_pipe.s6_q.valid && u_dut.u_pipe.s6_q.victim_pool) begin
+      pool_victims++;
     end
     if (error_valid) begin
       error_log.push_back('{code: error_code, set: error_set, way: error_way});
@@ -1508,6 +1562,7 @@ module tb_core;
       admit.core = requests[0].core;
       admit.part = part_t'(requests[0].core);
       admit.txn_id = requests[0].txn;
+      admit.pool_credit = requests[0].op == kls_pkg::ReqReadShared && pool_available[admit.part];
     end
 
     // Data array and line buffers
@@ -1541,7 +1596,8 @@ module tb_core;
     wb_freed = wb_freed_next;
 
     // Directory
-    snp_avail = !block_snoop && (snoop_fifo.size() + (snp_send_valid ? 1 : 0)) < SnoopSlots;
+    snp_avail = !block_snoop &&
+        (snoop_fifo.size() + (snp_send_valid ? 1 : 0) + int'(snp_held)) < SnoopSlots;
     acks_done_valid = acks_done_queue.size() > 0 && acks_done_queue[0].due <= cycle;
     acks_done_trk = (acks_done_queue.size() > 0) ? acks_done_queue[0].trk : '0;
     acks_done_data = (acks_done_queue.size() > 0) ? acks_done_queue[0].data : 1'b0;
@@ -1626,6 +1682,10 @@ module tb_core;
     pw_done_queue = {};
     wb_freed_next = 1'b0;
     snoop_fifo = {};
+    snoop_targets_of.delete();
+    pool_broken = -1;
+    pool_commits = 0;
+    pool_victims = 0;
     acks_done_queue = {};
     compack_queue = {};
     hit_queue = {};
@@ -1768,8 +1828,57 @@ module tb_core;
             check(entry.dir[core>>2] && cache_state[line_key] == StShared, $sformatf(
                   "line %h held by core %0d outside its cluster vector", addr, core));
           end
+          kls_pkg::DirPool: begin
+            check(cache_state[line_key] == StShared, $sformatf(
+                  "line %h under a pool pointer held by core %0d in %s",
+                  addr,
+                  core,
+                  cache_state[line_key].name()
+                  ));
+          end
           default: check(1'b0, $sformatf("line %h held by core %0d, directory empty", addr, core));
         endcase
+      end
+    end
+
+    // Pool vectors name exactly the holders, and each partition's entries match its count
+    begin
+      int unsigned pool_lines[Partitions];
+      for (int unsigned part = 0; part < Partitions; part++) begin
+        pool_lines[part] = 0;
+      end
+      foreach (event_tags[row]) begin
+        if (event_tags[row].valid && event_tags[row].dir_mode == kls_pkg::DirPool) begin
+          line_addr_t addr;
+          addr = {event_tags[row].tag, set_t'(row / Ways)};
+          pool_lines[event_tags[row].part]++;
+          if (int'(event_tags[row].dir) != pool_broken) begin
+            check(pool_vector(pool_idx_t'(event_tags[row].dir)) == holders_of(addr), $sformatf(
+                  "line %h pool vector %b, holders %b",
+                  addr,
+                  pool_vector(
+                      pool_idx_t'(event_tags[row].dir)
+                  ),
+                  holders_of(
+                      addr
+                  )
+                  ));
+          end
+        end
+      end
+      for (int unsigned part = 0; part < Partitions; part++) begin
+        check(32'(pool_used[part]) == pool_lines[part], $sformatf(
+              "partition %0d uses %0d pool entries, %0d lines under pool pointers",
+              part,
+              pool_used[part],
+              pool_lines[part]
+              ));
+        check(32'(pool_used[part]) <= 32'(part_cfg[part].pool_quota), $sformatf(
+              "partition %0d uses %0d pool entries, quota %0d",
+              part,
+              pool_used[part],
+              part_cfg[part].pool_quota
+              ));
       end
     end
 
@@ -2331,10 +2440,247 @@ module tb_core;
     final_checks();
   endtask
 
+  // Give every partition the same pool quota
+  task automatic set_pool_quota(int unsigned quota);
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      part_cfg_t config_value;
+      config_value = part_cfg[part];
+      config_value.pool_quota = 11'(quota);
+      part_cfg[part] = config_value;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Make a line shared by cores 0 and 4 of partition 0, with core 0 its first owner
+  task automatic share_line(line_addr_t addr);
+    request_and_wait(0, kls_pkg::ReqReadUnique, addr);
+    core_write(0, addr);
+    request_and_wait(4, kls_pkg::ReqReadShared, addr);
+  endtask
+
+  // Lines that become shared draw pool entries up to the quota, and fall back to the cluster vector
+  task automatic test_pool_draw();
+    line_addr_t  line;
+    line_addr_t  other;
+    line_addr_t  foreign;
+    int          index;
+    int unsigned snoops_before;
+    start_test("pool_draw");
+    set_pool_quota(1);
+    line = line_in_set(1000 % Sets, 1);
+    share_line(line);
+    index = pool_index_of(line);
+    check(index >= 0, $sformatf(
+          "line %h shared by its own partition is under %s", line, dir_mode_of(line).name()));
+    check(snoop_targets_of.exists(line) && snoop_targets_of[line] == core_vec_t'(8'b0000_0001),
+          "ReadShared of an owned line did not snoop the owner alone");
+    check(pool_used[0] == 11'd1, $sformatf(
+          "partition 0 uses %0d pool entries, 1 expected", pool_used[0]));
+
+    // A reader of another partition joins the vector without a snoop
+    snoops_before = snoops_sent;
+    request_and_wait(1, kls_pkg::ReqReadShared, line);
+    check(snoops_sent == snoops_before, "read of a line under a pool pointer sent a snoop");
+    check(index >= 0 && pool_vector(pool_idx_t'(index)) == core_vec_t'(8'b0001_0011), $sformatf(
+          "pool vector %b after reads of cores 0, 4 and 1", pool_vector(pool_idx_t'(index))));
+    check(pool_used[0] == 11'd1 && pool_used[1] == 11'd0,
+          "a read of a pool line changed the counts");
+    check(pool_available[1], "credit of partition 1 not returned at its lookup");
+
+    // Partition 0 is at its quota, so its next shared line takes the cluster vector
+    other = line_in_set(1001 % Sets, 1);
+    check(!pool_available[0], "partition 0 offered a credit at its quota");
+    share_line(other);
+    check(dir_mode_of(other) == kls_pkg::DirCluster, $sformatf(
+          "line shared past the quota is under %s", dir_mode_of(other).name()));
+    check(pool_used[0] == 11'd1, $sformatf(
+          "partition 0 uses %0d pool entries past its quota", pool_used[0]));
+
+    // A line of partition 2 shared by a reader of partition 1 takes the cluster vector
+    foreign = line_in_set(1002 % Sets, 1);
+    request_and_wait(2, kls_pkg::ReqReadUnique, foreign);
+    request_and_wait(1, kls_pkg::ReqReadShared, foreign);
+    check(dir_mode_of(foreign) == kls_pkg::DirCluster, $sformatf(
+          "line of partition 2 shared by partition 1 is under %s", dir_mode_of(foreign).name()));
+    check(pool_used[1] == 11'd0 && pool_used[2] == 11'd0 && pool_available[1],
+          "a read across partitions used a pool entry or kept its credit");
+    final_checks();
+  endtask
+
+  // Upgrades and ReadUnique under a pool vector
+  task automatic test_pool_upgrade();
+    line_addr_t  line;
+    int unsigned comp_before;
+    int unsigned data_before;
+    int unsigned snoops_before;
+    start_test("pool_upgrade");
+    set_pool_quota(4);
+
+    // Invalidate the other holders, then answer RspComp
+    line = line_in_set(1010 % Sets, 1);
+    share_line(line);
+    request_and_wait(1, kls_pkg::ReqReadShared, line);
+    check(pool_index_of(line) >= 0, "shared line not under a pool pointer");
+    comp_before = comp_seen;
+    data_before = data_responses;
+    request_and_wait(4, kls_pkg::ReqCleanUnique, line);
+    check(snoop_targets_of[line] == core_vec_t'(8'b0000_0011), $sformatf(
+          "upgrade of core 4 snooped %b, cores 0 and 1 expected", snoop_targets_of[line]));
+    check(comp_seen == comp_before + 1 && data_responses == data_before,
+          "upgrade of a core in the pool vector not answered with RspComp");
+    check(dir_mode_of(line) == kls_pkg::DirOwner && event_tags[find_line(line)].dir == 'd4,
+          "upgrade did not leave core 4 the owner");
+    check(pool_used[0] == 11'd0, "pool entry not freed by the upgrade");
+
+    // The last holder upgrades without a snoop
+    line = line_in_set(1011 % Sets, 1);
+    share_line(line);
+    request_and_wait(0, kls_pkg::ReqEvict, line);
+    check(pool_index_of(line) >= 0, "Evict of one of two holders left the pool pointer");
+    snoops_before = snoops_sent;
+    comp_before   = comp_seen;
+    request_and_wait(4, kls_pkg::ReqCleanUnique, line);
+    check(snoops_sent == snoops_before && comp_seen == comp_before + 1,
+          "upgrade of the only core in the pool vector snooped or sent data");
+    check(dir_mode_of(line) == kls_pkg::DirOwner && pool_used[0] == 11'd0,
+          "upgrade of the last holder kept its pool entry");
+
+    // ReadUnique invalidates every holder and frees the entry
+    line = line_in_set(1012 % Sets, 1);
+    share_line(line);
+    data_before = data_responses;
+    request_and_wait(5, kls_pkg::ReqReadUnique, line);
+    check(snoop_targets_of[line] == core_vec_t'(8'b0001_0001), $sformatf(
+          "ReadUnique snooped %b, cores 0 and 4 expected", snoop_targets_of[line]));
+    check(data_responses == data_before + 1 && dir_mode_of(line
+          ) == kls_pkg::DirOwner && pool_used[0] == 11'd0,
+          "ReadUnique under a pool vector did not end with the owner");
+    final_checks();
+  endtask
+
+  // Evicts and a dropped WriteBack clear their bit, and the last one frees the entry
+  task automatic test_pool_evict();
+    line_addr_t line;
+    int         index;
+    start_test("pool_evict");
+    set_pool_quota(4);
+    line = line_in_set(1020 % Sets, 1);
+    share_line(line);
+    request_and_wait(1, kls_pkg::ReqReadShared, line);
+    index = pool_index_of(line);
+    request_and_wait(1, kls_pkg::ReqEvict, line);
+    check(index >= 0 && pool_index_of(line) == index && pool_vector(pool_idx_t'(index)
+          ) == core_vec_t'(8'b0001_0001), "Evict of core 1 did not clear its bit alone");
+    request_and_wait(0, kls_pkg::ReqEvict, line);
+    check(pool_index_of(line) == index && pool_used[0] == 11'd1, "entry freed with a holder left");
+    request_and_wait(4, kls_pkg::ReqEvict, line);
+    check(dir_mode_of(line) == kls_pkg::DirNone && pool_used[0] == 11'd0, $sformatf(
+          "Evict of the last holder left %s and %0d entries", dir_mode_of(line).name(), pool_used[0]
+          ));
+
+    // A WriteBack that loses its line to a ReadShared clears the sender's bit
+    line = line_in_set(1021 % Sets, 1);
+    request_and_wait(0, kls_pkg::ReqReadUnique, line);
+    core_write(0, line);
+    send_request(4, kls_pkg::ReqReadShared, line, 0);
+    send_request(0, kls_pkg::ReqWriteBack, line, 0);
+    wait_idle(20_000);
+    index = pool_index_of(line);
+    check(index >= 0 && pool_vector(pool_idx_t'(index)) == core_vec_t'(8'b0001_0000), $sformatf(
+          "dropped WriteBack left %s vector %b",
+          dir_mode_of(
+              line
+          ).name(),
+          (index >= 0) ? pool_vector(
+              pool_idx_t'(index)
+          ) : '0
+          ));
+    final_checks();
+  endtask
+
+  // Corrected and uncorrectable pool vectors
+  task automatic test_pool_errors();
+    line_addr_t line;
+    int index;
+    int row;
+    logic [Cores+kls_lib_pkg::kls_secded_check_width(Cores)-1:0] broken;
+    int unsigned comp_before;
+    int unsigned data_before;
+    start_test("pool_errors");
+    set_pool_quota(4);
+    errors_expected = 1000;
+    line = line_in_set(1030 % Sets, 1);
+    share_line(line);
+    index = pool_index_of(line);
+    row   = find_line(line);
+    check(index >= 0, "shared line not under a pool pointer");
+
+    // A single flipped bit is corrected, reported and written back with the new reader
+    `KLS_TB_POOL_WORD[index] = `KLS_TB_POOL_WORD[index] ^ (1 << 6);
+    request_and_wait(1, kls_pkg::ReqReadShared, line);
+    check(error_logged(kls_pkg::ErrPoolCorrected, 1030 % Sets, row % Ways),
+          "corrected pool vector not reported");
+    check(pool_vector(pool_idx_t'(index)) == core_vec_t'(8'b0001_0011), $sformatf(
+          "pool vector %b after a corrected read by core 1", pool_vector(pool_idx_t'(index))));
+
+    // Two flipped bits count as every core and are never written
+    `KLS_TB_POOL_WORD[index] = `KLS_TB_POOL_WORD[index] ^ (3 << 5);
+    broken = `KLS_TB_POOL_WORD[index];
+    pool_broken = index;
+    data_before = data_responses;
+    request_and_wait(2, kls_pkg::ReqReadShared, line);
+    check(error_logged(kls_pkg::ErrPoolFatal, 1030 % Sets, row % Ways),
+          "uncorrectable pool vector not reported");
+    check(data_responses == data_before + 1 && state_of(2, line) == StShared,
+          "read of a line with a broken pool vector not answered DataShared");
+    request_and_wait(0, kls_pkg::ReqEvict, line);
+    check(`KLS_TB_POOL_WORD[index] == broken && pool_index_of(line) == index,
+          "broken pool vector written or dropped");
+    comp_before = comp_seen;
+    data_before = data_responses;
+    request_and_wait(4, kls_pkg::ReqCleanUnique, line);
+    check(snoop_targets_of[line] == core_vec_t'(8'b1110_1111), $sformatf(
+          "upgrade under a broken vector snooped %b, every other core expected",
+          snoop_targets_of[line]
+          ));
+    check(comp_seen == comp_before && data_responses == data_before + 1,
+          "upgrade under a broken pool vector not answered with DataUnique");
+    check(dir_mode_of(line) == kls_pkg::DirOwner && pool_used[0] == 11'd0,
+          "upgrade under a broken vector kept the pool entry");
+    pool_broken = -1;
+    final_checks();
+  endtask
+
+  // A victim under a pool pointer is snooped in exactly its holders and frees its entry
+  task automatic test_pool_victim();
+    line_addr_t  line;
+    int unsigned tag;
+    start_test("pool_victim");
+    set_pool_quota(4);
+    line = line_in_set(1040 % Sets, 1);
+    share_line(line);
+    request_and_wait(1, kls_pkg::ReqReadShared, line);
+    check(pool_index_of(line) >= 0, "shared line not under a pool pointer");
+    tag = 2;
+    while (find_line(
+        line
+    ) >= 0 && tag < 4 * Ways) begin
+      request_and_wait(2, kls_pkg::ReqReadShared, line_in_set(1040 % Sets, tag));
+      tag++;
+    end
+    check(find_line(line) < 0, "pool line never chosen as a victim");
+    check(snoop_targets_of.exists(line) && snoop_targets_of[line] == core_vec_t'(8'b0001_0011),
+          $sformatf("victim snooped in %b, cores 0, 1 and 4 expected", snoop_targets_of[line]));
+    check(pool_used[0] == 11'd0, "victim kept its pool entry");
+    check(memory_line(line) == reference_line(line), "dirty victim under a pool pointer lost");
+    final_checks();
+  endtask
+
   // Random traffic against the flat memory model
   task automatic test_random(string name, int unsigned lines, int unsigned sets,
-                             int unsigned cycles, int unsigned percent);
+                             int unsigned cycles, int unsigned percent, int unsigned quota = 0);
     start_test(name);
+    set_pool_quota(quota);
     for (int unsigned index = 0; index < lines; index++) begin
       pool.push_back(line_in_set(600 + index % sets, 1 + index / sets));
     end
@@ -2351,6 +2697,11 @@ module tb_core;
     repeat (cycles) @(posedge clk);
     traffic_on = 1'b0;
     wait_idle(50_000);
+    if (quota != 0) begin
+      $display("tb_core:   %0d commits under pool pointers, %0d victims under pool pointers",
+               pool_commits, pool_victims);
+      check(pool_commits != 0 && pool_victims != 0, "random traffic never used the sharer pool");
+    end
     final_checks();
   endtask
 
@@ -2667,6 +3018,13 @@ module tb_core;
     if (selected("reset_in_traffic")) test_reset_in_traffic();
     if (selected("random_conflict")) test_random("random_conflict", 96, 4, 20_000, 10);
     if (selected("random_wide")) test_random("random_wide", 3072, 256, 20_000, 20);
+    if (selected("pool_draw")) test_pool_draw();
+    if (selected("pool_upgrade")) test_pool_upgrade();
+    if (selected("pool_evict")) test_pool_evict();
+    if (selected("pool_errors")) test_pool_errors();
+    if (selected("pool_victim")) test_pool_victim();
+    if (selected("random_pool")) test_random("random_pool", 96, 4, 20_000, 10, 6);
+    if (selected("random_pool_wide")) test_random("random_pool_wide", 1024, 64, 20_000, 20, 40);
     check(tests_run != 0, $sformatf("no test is named %s", only_test));
     if (errors == 0) begin
       $display("tb_core: PASS");
