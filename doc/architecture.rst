@@ -46,11 +46,12 @@ kls_ingress         shared request buffer with per-partition virtual queues, rea
 kls_tracker         48 trackers, same-line order, issue of passes, pulls, waits, retirement
 kls_tag_pipe        the six-stage pipeline over the tag, replacement and deletion-map arrays
 kls_tag_decide      the S3 decision of the tag pipeline
+kls_pool_port       sharer pool vectors and free list, read at S1 and written at S4
 kls_partition       way masks, occupancy bounds, per-partition tree pseudo-LRU, victim choice
 kls_data_array      four single-port banks of 288 bits, SECDED per 64-bit word
 kls_line_buf        one line buffer per tracker, written by memory, pulled data and acks
 kls_mem_port        writeback buffer, pending-write table, AXI4 master
-kls_directory       snoop issue, ack collection, CompAck intake (and the sharer pool)
+kls_directory       snoop issue, ack collection, CompAck intake
 kls_rsp_out         response buffer and the core data and response channels
 kls_delete          initialization sweep (and line deletion)
 kls_regs            APB4 registers, error logs, interrupt, counters
@@ -72,7 +73,8 @@ Stage         Work
 ============  ================================================================================
 S0            pick an operation and drive the array read addresses
 S1            arrays return tag, replacement and deletion-map rows; the line address is compared
-              with the trackers' victims, the writeback entries and the pending memory writes
+              with the trackers' victims, the writeback entries and the pending memory writes;
+              pool vector read
 S2            SECDED check and correction of tags and map, tag compare, compares for S3
 S3            hit way, victim choice, directory decision, resource and hazard checks, then
               commit or sleep
@@ -94,20 +96,28 @@ Directory
 
 Each tag entry holds the directory state of its line: none, an owner pointer, an 8-bit vector over four-core clusters, or (with the sharer pool) a pointer to a 32-bit sharer vector. The first reader of a line that no core holds becomes its owner. A read of a line owned by another core first snoops the owner (SnpShared for ReadShared, SnpInvalidate for ReadUnique), and no data leaves until the ack arrives. Dirty ack data is sent to the requester and written to the array by a completion pass before the tracker retires. ReadUnique and upgrades invalidate every other holder and collect all acks before the owner pointer is set.
 
-An upgrade is answered without data only when the directory names the requester exactly, because a cluster bit cannot show that the core still holds the line. A WriteBack is accepted only when the entry's owner pointer names the sender. A WriteBack in any other state is completed and its data dropped, because the sender lost the line to a snoop and newer data may already be in the slice.
+An upgrade is answered without data only when the directory names the requester exactly, by its owner pointer or its bit in a pool vector, because a cluster bit cannot show that the core still holds the line. A WriteBack is accepted only when the entry's owner pointer names the sender. A WriteBack in any other state is completed and its data dropped, because the sender lost the line to a snoop and newer data may already be in the slice.
 
 Sharer pool
 -----------
 
-The pool is built as two units, ``kls_pool`` and ``kls_pool_credit``, which the slice does not instantiate yet. Until they are wired into the tag pipeline, every shared line uses the cluster vector (see Features not yet served in the interface specification).
+The pool is built as two units. ``kls_pool`` holds the vectors and the free list inside the tag pipeline, behind ``kls_pool_port``, and ``kls_pool_credit`` keeps the credits in ``kls_core``.
 
 ``kls_pool`` holds the sharer vectors of one slice, 1,024 in the full build and 256 in the small build. Each entry is a vector with one bit per core of the build and its SECDED check bits, stored in a ``kls_ram_1r1w`` array. A read returns the corrected vector in the second cycle after the index is given, together with a corrected and an uncorrectable flag. An uncorrectable vector is returned as every core. The pipeline should then leave the entry unwritten, so that it keeps counting as every core (Protocol models, Rules the specification must state, rule 12). A write replaces a whole entry at S4. A read in the same cycle as a write of the same entry returns the old vector, so the pipeline bypass must carry pool writes as it carries tag writes.
 
-The free list hands out an index without searching the array. Indices that were never used since reset come from a counter, so the pool needs no initialization sweep. A freed index enters a four-entry ready queue in the next cycle when the queue has room. Otherwise it is written to a spill array, which holds one index per entry, and is fetched back as the queue drains. The spill array is 1,024 x 10 bits in the full build (eight ``fakeregfile_128x64`` macros per slice, which the RAM mapping tables do not list yet) and flip-flops in the small build. An index is taken and freed at the S3 commit, and the free count changes at that commit, not at the S4 write. From the second cycle after reset, the ready queue is never empty while an index is free that was never used or was freed two or more cycles earlier.
+The free list hands out an index without searching the array. Indices that were never used since reset come from a counter, so the pool needs no initialization sweep. A freed index enters a four-entry ready queue in the next cycle when the queue has room. Otherwise it is written to a spill array, which holds one index per entry, and is fetched back as the queue drains. The spill array is 1,024 x 10 bits in the full build (eight ``fakeregfile_128x64`` macros per slice) and flip-flops in the small build. An index is taken and freed at the S3 commit, and the free count changes at that commit, not at the S4 write. From the second cycle after reset, the ready queue is never empty while an index is free that was never used or was freed two or more cycles earlier.
 
 ``kls_pool_credit`` keeps, for each partition, its quota from ``PART_QUOTAS.POOL``, the entries it holds and the credits it has outstanding, and for the slice a spare count of free entries that no credit claims. A credit is granted at admission only while the partition's held entries and credits are below its quota and the spare count is above zero, so every credit finds an entry at S3. The grant is a registered bit per partition (``available_o``), which already counts the events of the cycle before, and the grant only selects one of these bits. Quotas that add up to more than the pool are therefore served in admission order. The quota inputs are registered, and a change affects grants from the second cycle after it. A quota lowered below what a partition already uses stops its grants, and its held entries and credits stay until they are freed or returned.
 
 The two units are kept in step by their wiring. Each index taken from ``kls_pool`` must be a credit conversion of ``kls_pool_credit`` in the same cycle, and each index freed must be an entry-freed event in the same cycle. A credit must be converted no earlier than the second cycle after its grant, which the path from admission to S3 always meets. The held counts feed the ``POOL_USED`` counters.
+
+In the pipeline, a take and its conversion happen at the S3 commit, because S3 writes the taken index into the tag entry. Frees and credit returns are registered and reach both units at S4, one cycle after the commit, which keeps the credit arithmetic off the S3 path. A late free only delays a grant, so every credit still finds an entry. The tag pipeline keeps one credit bit per tracker, set by the grant at admission and cleared when the pass that returns or converts the credit reaches S4. Pool entries are counted against the partition of their line, so a ReadShared draws an entry only for a line of its own partition.
+
+The vector must be at S3 for the decision, so it is read at S1. ``kls_pool_port`` compares the line with the raw tag entries that leave the tag array at S1 and reads the pool index of the matching way. At S2 it checks that index against the corrected and bypassed entry, and takes the vector from the pool write of S4 or of the two cycles before when one matches, because the RAM read did not see them. The write of the operation in S4 during S3 never touches the entry of a line in S3, since both would be passes on the same line. If the index read at S1 was stale or carried a bit error, S2 finds no vector and the pass is retried, after its corrected tag entry has been written back.
+
+A victim under a pool pointer is chosen at S3, too late for that read. Its vector is read at S4 on the same port, which then wins over the read of S1, and its SnpInvalidate leaves two cycles after S4 with exactly the recorded cores. The snoop slot is reserved at S3 as for any snoop, and the directory counts such held slots when it offers new ones. A pass whose own snoop would leave in that cycle is retried. The victim's entry is freed at S4, before any new taker can write it.
+
+Pool errors are reported two cycles after S4 for both the line and the victim. A corrected vector is written back by the pass that reads it. An uncorrectable vector reads as every core and is never written, so it is reported at every use until its entry is freed. A pool pointer in a tag entry with an uncorrectable error is lost with the entry, so its pool entry stays taken, and counted against its partition, until reset.
 
 ====================  ===  =======================================================
 ``kls_pool`` port     Dir  Description
@@ -136,6 +146,8 @@ convert_i                 in   credit of ``convert_part_i`` converted to an entr
 free_i                    in   entry of ``free_part_i`` freed
 held_o                    out  entries held by each partition, 11 bits
 ========================  ===  ===================================================
+
+The core testbench ``dv/unit/core/tb_core.sv`` (``core_tb`` and ``core_tb_verilator``) runs the pool in the slice core. Its cases ``pool_draw``, ``pool_upgrade``, ``pool_evict``, ``pool_errors`` and ``pool_victim`` follow the pool rules of the interface specification one by one, and ``random_pool`` and ``random_pool_wide`` run random traffic with pool quotas. At the end of every case it checks each pool vector against the private caches of its own core model, and each partition's ``POOL_USED`` count against the lines under pool pointers.
 
 The testbench ``dv/unit/dir/tb_pool.sv`` drives both units together as the pipeline would and compares every output in every cycle with its own model of the free list, the vectors and the credits. It runs as ``dir_pool`` and ``dir_pool_verilator`` on the small build and as ``dir_pool_full`` on the full build (``python3 dv/run_tests.py --filter 'dir_pool*'``).
 

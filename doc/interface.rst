@@ -257,15 +257,16 @@ Each line in a slice has a directory state that is a superset of the private cac
 * none: no core holds the line;
 * owner pointer: exactly one core may hold the line, in any state including modified, and no other core holds it;
 * cluster vector: every holder's cluster bit is set; a core in a set cluster may or may not hold the line;
-* pool pointer: a sharer vector with one bit per core in the slice's pool (not yet built; lines use the cluster vector).
+* pool pointer: a sharer vector in the slice's pool, with one bit per core; every core whose bit is set may hold the line in the shared state, and no other core holds it.
 
-The sharer pool has its own rules, which hold once it is built:
+The sharer pool follows these rules:
 
-* A ReadShared holds a pool credit of its partition from admission while the partition holds fewer pool entries and credits together than its pool quota and the pool has a free entry that no other credit claims. A pool entry is taken, and one is freed, when the pass that takes or frees it commits, so a credit always finds an entry.
-* A line that becomes shared takes a pool entry if its request holds a credit, and otherwise takes the cluster vector. A ReadShared returns its unused credit at its lookup pass, unless that pass snoops an owner, in which case its completion pass uses the credit.
-* An upgrade is answered with RspComp when the requester's bit is set in a good pool vector. The entry is freed when the owner pointer is set, after every ack of that transaction has arrived.
+* A ReadShared holds a pool credit of its partition from admission while the partition holds fewer pool entries and credits together than its pool quota and the pool has a free entry that no other credit claims. A pool entry is taken when the pass that takes it commits. An entry that a pass frees, and a credit that a pass returns, count for new credits from the cycle after that pass commits. A credit therefore always finds an entry.
+* A line that becomes shared takes a pool entry if its request holds a credit and the line belongs to the request's partition, and otherwise takes the cluster vector. Pool entries are counted against the partition of their line, so no partition holds more entries than its quota. A ReadShared returns its unused credit at its lookup pass, unless that pass snoops an owner, in which case its completion pass uses the credit or returns it.
+* An upgrade is answered with RspComp when the requester's bit is set in a good pool vector. The entry is freed when the owner pointer is set, after every ack of that transaction has arrived. A ReadUnique frees the entry in the same way.
+* A snoop for a pool vector targets exactly the cores whose bits are set, except the requester. A line under a pool pointer that is replaced frees its entry after its back-invalidation is sent.
 * An Evict clears the core's bit in a good pool vector and frees the entry when the vector empties. A WriteBack that is not accepted does the same, and otherwise leaves the directory as it is.
-* A pool vector with an uncorrectable error is logged as ``ErrPoolFatal`` and counts as every core. A ReadShared adds nothing to it, an Evict clears nothing, and an upgrade is answered with DataUnique.
+* A pool vector with an uncorrectable error is logged as ``ErrPoolFatal`` and counts as every core. A ReadShared adds nothing to it, an Evict clears nothing, and an upgrade is answered with DataUnique. The vector is never rewritten, so it is logged again at every use until its entry is freed. A vector with a single-bit error is corrected, logged as ``ErrPoolCorrected`` and written back.
 
 A snoop for a cluster bit targets all four cores of that cluster, except the requester.
 
@@ -279,19 +280,26 @@ Request          Directory state                 Outcome
 ===============  ==============================  ===========================================================
 ReadShared       line not in the slice or none   DataExclusive; requester becomes the owner
 ReadShared       cluster vector                  DataShared; requester's cluster bit is added
+ReadShared       pool pointer                    DataShared; requester's bit is added
 ReadShared       owner pointer (other core)      SnpShared to the owner; after its ack, DataShared (with the
                                                  owner's dirty data if it sent any, which the slice also
-                                                 keeps); cluster vector of both cores
+                                                 keeps); pool pointer or cluster vector of both cores
 ReadUnique       line not in the slice or none   DataUnique; requester becomes the owner
-ReadUnique       cluster vector or owner         SnpInvalidate to every other possible holder; after all
-                                                 acks, DataUnique (with dirty ack data if any); requester
+ReadUnique       cluster vector, pool pointer    SnpInvalidate to every other possible holder; after all
+                 or owner                        acks, DataUnique (with dirty ack data if any); requester
                                                  becomes the owner
 CleanUnique      owner pointer to the requester  RspComp
+CleanUnique      pool pointer with the           SnpInvalidate to every other core in the vector (none if
+                 requester's bit                 there is none); after all acks, RspComp; requester becomes
+                                                 the owner
 CleanUnique      any other state                 handled as ReadUnique: DataUnique
 WriteBack        owner pointer to the sender     data written to the slice (line dirty); state none;
                                                  RspWbComp
-WriteBack        any other state or not present  data dropped; state unchanged; RspWbComp
+WriteBack        any other state or not present  data dropped; state unchanged except a sender's bit in a
+                                                 pool vector, which is cleared as by an Evict; RspWbComp
 Evict            owner pointer to the sender     state none; RspWbComp
+Evict            pool pointer with the sender's  sender's bit is cleared, and state none when no bit is
+                 bit                             left; RspWbComp
 Evict            any other state or not present  state unchanged; RspWbComp
 ===============  ==============================  ===========================================================
 
@@ -435,6 +443,5 @@ Features not yet served
 The following are part of the block but not yet built. Their ports already have their final shape.
 
 * I/O requests, stashing and the permission matrix: ``io_req_ready_o`` stays low.
-* The shared sharer pool: every shared line uses the cluster vector, and the pool quota and pool-use counters stay at zero.
 * Line deletion from registers and from the suspect table: a deletion command is accepted and answered as not served.
 * The background eviction of a partition's own lines outside its way mask when it is at its maximum.

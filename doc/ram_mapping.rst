@@ -96,8 +96,13 @@ Each tag way is its own array. The tag width depends on the build and stays with
      - 1
      - ``fakeregfile_128x64``, 8 rows x 1 column
      - 8
+   * - Sharer pool spill
+     - 1024 x 10
+     - 1
+     - ``fakeregfile_128x64``, 8 rows x 1 column
+     - 8
 
-A full slice holds 432 macros, and the eight slices hold 3,456.
+A full slice holds 440 macros, and the eight slices hold 3,520.
 
 .. list-table:: Small build, per slice
    :header-rows: 1
@@ -131,6 +136,11 @@ A full slice holds 432 macros, and the eight slices hold 3,456.
      - 256 x 13
      - 1
      - flip-flops (3,328 bits)
+     - 0
+   * - Sharer pool spill
+     - 256 x 8
+     - 1
+     - flip-flops (2,048 bits)
      - 0
 
 A small slice holds 208 macros, and the two slices hold 416.
