@@ -41,12 +41,12 @@ module kls_tag_decide #(
     input  logic [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_alloc_idx_i,
 
     // Sharer pool
-    input  logic [                     Cfg.cores-1:0] pool_read_vector_i,
-    input  logic                                      pool_read_corrected_i,
-    input  logic                                      pool_read_uncorrectable_i,
-    input  logic                                      pool_take_valid_i,
-    input  logic [kls_pkg::pool_index_width(Cfg)-1:0] pool_take_index_i,
-    output logic                                      pool_take_o,
+    input  logic [                     Cfg.cores-1:0] pool_vector_i,
+    input  logic                                      pool_fixed_i,
+    input  logic                                      pool_bad_i,
+    input  logic                                      take_valid_i,
+    input  logic [kls_pkg::pool_index_width(Cfg)-1:0] take_index_i,
+    output logic                                      take_o,
     input  logic                                      snoop_busy_i
 );
 
@@ -207,16 +207,16 @@ module kls_tag_decide #(
   logic      pool_free;
   logic      victim_pool;
 
-  assign pool_vector = s3_q.pool_from_ram ? pool_read_vector_i : s3_q.pool_vector;
-  assign pool_bad = s3_q.pool_from_ram && pool_read_uncorrectable_i;
-  assign pool_fixed = s3_q.pool_from_ram && pool_read_corrected_i;
+  assign pool_vector = s3_q.pool_from_ram ? pool_vector_i : s3_q.pool_vector;
+  assign pool_bad = s3_q.pool_from_ram && pool_bad_i;
+  assign pool_fixed = s3_q.pool_from_ram && pool_fixed_i;
   assign entry_pool = entry.valid && entry.dir_mode == kls_pkg::DirPool &&
       (lookup ? hit : complete && s3_q.op.hit);
   assign pool_used = entry_pool && !(lookup && s3_q.op.op == kls_pkg::ReqWriteBack);
 
   // Draw an entry for a ReadShared that completes with a credit of the line's own partition
   assign pool_draw = complete && s3_q.op.op == kls_pkg::ReqReadShared && s3_q.credit &&
-      entry.part == s3_q.op.part && pool_take_valid_i;
+      entry.part == s3_q.op.part && take_valid_i;
 
   kls_dir_decide #(
       .Cfg    (Cfg),
@@ -233,7 +233,7 @@ module kls_tag_decide #(
       .pool_vector_i      (pool_vector),
       .pool_good_i        (!pool_bad),
       .pool_draw_i        (pool_draw),
-      .pool_take_index_i  (pool_take_index_i),
+      .pool_take_index_i  (take_index_i),
       .data_rsp_o         (data_rsp),
       .data_type_o        (data_type),
       .data_from_buffer_o (data_from_buffer),
@@ -338,7 +338,7 @@ module kls_tag_decide #(
   assign wb_alloc_valid_o = commit_lookup && (need_wb_evict || need_wb_other);
   assign wb_alloc_evict_o = need_wb_evict;
   assign wb_alloc_addr_o = need_wb_evict ? {victim_entry.tag, s3_q.set} : line;
-  assign pool_take_o = commit && pool_draw;
+  assign take_o = commit && pool_draw;
 
   // Update replacement and occupancy
   assign touch = commit_lookup && read_op && (hit || allocate);
@@ -446,7 +446,7 @@ module kls_tag_decide #(
 
     // Pool entry of the line or of the victim
     s4_d.pool_write = commit && !fill && (pool_write || (pool_fixed && pool_used && !pool_free));
-    s4_d.pool_write_index = pool_draw ? pool_take_index_i : pool_idx_t'(entry.dir);
+    s4_d.pool_write_index = pool_draw ? take_index_i : pool_idx_t'(entry.dir);
     s4_d.pool_write_vector = pool_write ? pool_write_vector : pool_vector;
     s4_d.pool_free = (commit && !fill && pool_free) || (commit_lookup && victim_pool);
     s4_d.pool_free_index = pool_idx_t'(victim_pool ? victim_entry.dir : entry.dir);
@@ -577,7 +577,7 @@ module kls_tag_decide #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       commit && complete && s3_q.op.op == kls_pkg::ReqReadShared && s3_q.credit &&
-      entry.part == s3_q.op.part |-> pool_take_valid_i)
+      entry.part == s3_q.op.part |-> take_valid_i)
   else $error("kls_tag_decide: credit of tracker %0d found no pool entry", s3_q.op.tracker);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

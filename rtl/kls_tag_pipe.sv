@@ -271,11 +271,13 @@ module kls_tag_pipe #(
     s2_d.wb_freed = wb_freed_i;
   end
 
+  // Raw entries of S1 for the pool lookup
+  tag_entry_t [Ways-1:0] s1_raw;
+
   // S2: correct the row and apply writes it has not seen
   set_row_t              s2_row_read;
   way_mask_t             s2_corrected;
   logic                  s2_map_corrected;
-  tag_entry_t [Ways-1:0] s1_raw;
 
   kls_tag_arrays #(
       .Cfg    (Cfg),
@@ -481,35 +483,35 @@ module kls_tag_pipe #(
       .s3_port_t (s3_t),
       .s4_port_t (s4_t)
   ) u_decide (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .part_cfg_i               (part_cfg_i),
-      .occupancy_o              (occupancy_o),
-      .s3_i                     (s3_q),
-      .s4_i                     (s4_q),
-      .s4_o                     (s4_d),
-      .retire_mask_i            (retire_mask),
-      .pw_done_mask_i           (pw_done_mask),
-      .wb_freed_i               (wb_freed_i),
-      .lb_pipe_poison_i         (lb_pipe_poison_i),
-      .data_avail_i             (data_avail_i),
-      .rsp_avail_i              (rsp_avail_i),
-      .snp_avail_i              (snp_avail_i),
-      .wb_avail_evict_i         (wb_avail_evict_i),
-      .wb_avail_other_i         (wb_avail_other_i),
-      .data_reserve_o           (data_reserve_o),
-      .rsp_reserve_o            (rsp_reserve_o),
-      .wb_alloc_valid_o         (wb_alloc_valid_o),
-      .wb_alloc_evict_o         (wb_alloc_evict_o),
-      .wb_alloc_addr_o          (wb_alloc_addr_o),
-      .wb_alloc_idx_i           (wb_alloc_idx_i),
-      .pool_read_vector_i       (pool_read_vector),
-      .pool_read_corrected_i    (pool_read_corrected),
-      .pool_read_uncorrectable_i(pool_read_uncorrectable),
-      .pool_take_valid_i        (pool_take_valid),
-      .pool_take_index_i        (pool_take_index),
-      .pool_take_o              (pool_take),
-      .snoop_busy_i             (s5_q.valid && s5_q.victim_pool)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .part_cfg_i      (part_cfg_i),
+      .occupancy_o     (occupancy_o),
+      .s3_i            (s3_q),
+      .s4_i            (s4_q),
+      .s4_o            (s4_d),
+      .retire_mask_i   (retire_mask),
+      .pw_done_mask_i  (pw_done_mask),
+      .wb_freed_i      (wb_freed_i),
+      .lb_pipe_poison_i(lb_pipe_poison_i),
+      .data_avail_i    (data_avail_i),
+      .rsp_avail_i     (rsp_avail_i),
+      .snp_avail_i     (snp_avail_i),
+      .wb_avail_evict_i(wb_avail_evict_i),
+      .wb_avail_other_i(wb_avail_other_i),
+      .data_reserve_o  (data_reserve_o),
+      .rsp_reserve_o   (rsp_reserve_o),
+      .wb_alloc_valid_o(wb_alloc_valid_o),
+      .wb_alloc_evict_o(wb_alloc_evict_o),
+      .wb_alloc_addr_o (wb_alloc_addr_o),
+      .wb_alloc_idx_i  (wb_alloc_idx_i),
+      .pool_vector_i   (pool_read_vector),
+      .pool_fixed_i    (pool_read_corrected),
+      .pool_bad_i      (pool_read_uncorrectable),
+      .take_valid_i    (pool_take_valid),
+      .take_index_i    (pool_take_index),
+      .take_o          (pool_take),
+      .snoop_busy_i    (s5_q.valid && s5_q.victim_pool)
   );
 
   assign lb_pipe_trk_o = s3_q.op.tracker;
