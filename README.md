@@ -35,12 +35,12 @@ Working now:
 
 - Ingress with per-partition virtual queues, reserved and capped entries, registered per-partition ready bits, tracker credits and weighted deficit round robin.
 - Six-stage tag pipeline with SECDED tags, four-cycle write bypass and resource sleeps; data array of four banks with SECDED per 64-bit word.
-- Inline directory with owner pointer and cluster vector, snoops with target vectors, ack collection, CompAck.
+- Inline directory with owner pointer, cluster vector and pointers into a shared sharer pool with per-partition quotas and credits, snoops with target vectors, ack collection, CompAck.
 - 48 trackers with same-line ordering by admission, line buffers, 16-entry writeback buffer with eviction and deletion reserves, 48-entry pending-write table, AXI4 master.
 - Per-partition tree pseudo-LRU, victim choice over the way mask with occupancy bounds.
 - Initialization sweep, APB4 registers with per-partition configuration, error log, interrupt and counters.
 
-Not yet built: I/O requests and stashing, the shared sharer pool, line deletion and the suspect table (see Known issues).
+Not yet built: I/O requests and stashing, line deletion and the suspect table (see Known issues).
 
 The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models (`dv/env`, `dv/tests`), unit testbenches of every unit (`dv/unit`) run by `make test`, and a table of 30 deliberate test bugs (`dv/mutants`) run by `make mutants` in CI, of which 29 are caught and one is waived as equivalent.
 
@@ -87,7 +87,9 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - I/O requests, stashing and the permission matrix are not built, so `io_req_ready_o` stays low. The isolation target needs stashing and is not measured.
-- The shared sharer pool and the pool quotas are not built. Every shared line uses the cluster vector, and the pool-use counters read zero.
+- The reference model does not predict pool pointers yet, so every top-level test in which a line becomes shared inside its partition stops at the first pool pointer, among them `top_model_pool_credit`.
+- A pool pointer in a tag entry with an uncorrectable error is lost with the entry, so its pool entry stays taken, and counted against its partition, until reset.
+- AckData from pool holders that answer the back-invalidation of a victim is taken, not dropped, as it is for cluster vectors (the issue behind `top_model_cases`). Acks to an upgrade or ReadUnique under a pool pointer have their data dropped.
 - Line deletion, the suspect table and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails.
 - The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
 - `top_reset_mid_traffic` fails: the reference model flags a no_alloc answer while another miss in flight had taken the last invalid way, which the specification allows. The model must learn that rule.
