@@ -94,7 +94,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
 - `top_reset_mid_traffic` fails: the reference model flags a no_alloc answer while another miss in flight had taken the last invalid way, which the specification allows. The model must learn that rule.
 - `top_random_backpressure` fails: the reference model expects a WriteBack to retire when its RspWbComp reaches the port, while the specification lets it retire when the response is queued. The model must follow the specification.
-- The full build misses 320 MHz before placement by 0.41 ps at the slow corner (`make synth`, one run with the sharer pool). The failing path runs from the core request port through the ingress accounting into the registered ready bits (`core_ready_q`). The next four endpoints are on the same path and meet with 27 ps or more.
+- The full build misses 320 MHz before placement by 0.41 ps at the slow corner (`make synth`, one run with the sharer pool). The failing path runs from the core request port through the ingress accounting into the registered ready bits (`core_ready_q`). The next four reported endpoints are other bits of the same ready flags and meet with 27 ps or more.
 - Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
 - No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
 - A read that finds its line in a writeback entry waits for the memory write and its B response instead of taking the data from the entry. This is correct but slower.
