@@ -152,7 +152,16 @@ module kls_core #(
     output logic                                        data_error_valid_o,
     output kls_pkg::err_e                               data_error_o,
     output logic          [kls_pkg::way_width(Cfg)-1:0] data_error_way_o,
-    output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o
+    output logic          [kls_pkg::set_width(Cfg)-1:0] error_set_o,
+    output logic                                        pool_error_valid_o,
+    output kls_pkg::err_e                               pool_error_o,
+    output logic          [kls_pkg::set_width(Cfg)-1:0] pool_error_set_o,
+    output logic          [kls_pkg::way_width(Cfg)-1:0] pool_error_way_o,
+
+    // Sharer pool
+    output logic [Cfg.partitions-1:0][10:0] pool_used_o,
+    output logic [Cfg.partitions-1:0] pool_available_o,
+    output logic [1:0] snp_held_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -171,6 +180,13 @@ module kls_core #(
   report_t    report;
   logic       s5_valid;
   trk_t       s5_trk;
+  logic       credit_grant;
+  logic       pool_convert;
+  part_t      pool_convert_part;
+  logic       pool_free;
+  part_t      pool_free_part;
+  logic       pool_return;
+  part_t      pool_return_part;
 
   kls_tracker #(
       .Cfg          (Cfg),
@@ -345,7 +361,48 @@ module kls_core #(
       .data_error_valid_o(data_error_valid_o),
       .data_error_o      (data_error_o),
       .data_error_way_o  (data_error_way_o),
-      .error_set_o       (error_set_o)
+      .error_set_o       (error_set_o),
+      .credit_grant_i    (credit_grant),
+      .credit_tracker_i  (admit_i.tracker),
+      .pool_take_o       (pool_convert),
+      .pool_take_part_o  (pool_convert_part),
+      .pool_free_o       (pool_free),
+      .pool_free_part_o  (pool_free_part),
+      .pool_return_o     (pool_return),
+      .pool_return_part_o(pool_return_part),
+      .snp_held_o        (snp_held_o),
+      .pool_error_valid_o(pool_error_valid_o),
+      .pool_error_o      (pool_error_o),
+      .pool_error_set_o  (pool_error_set_o),
+      .pool_error_way_o  (pool_error_way_o)
+  );
+
+  // Sharer pool credits, taken by ReadShared at admission
+  logic [Cfg.partitions-1:0][10:0] pool_quota;
+
+  always_comb begin
+    for (int unsigned part = 0; part < Cfg.partitions; part++) begin
+      pool_quota[part] = part_cfg_i[part].pool_quota;
+    end
+  end
+
+  kls_pool_credit #(
+      .Cfg(Cfg)
+  ) u_pool_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .quota_i       (pool_quota),
+      .available_o   (pool_available_o),
+      .request_i     (admit_valid_i && admit_i.op == kls_pkg::ReqReadShared),
+      .request_part_i(admit_i.part),
+      .grant_o       (credit_grant),
+      .return_i      (pool_return),
+      .return_part_i (pool_return_part),
+      .convert_i     (pool_convert),
+      .convert_part_i(pool_convert_part),
+      .free_i        (pool_free),
+      .free_part_i   (pool_free_part),
+      .held_o        (pool_used_o)
   );
 
   assign retire_valid_o = retire_valid;
@@ -355,9 +412,20 @@ module kls_core #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {wdata_error_valid_o, ack_error_valid_o, tag_error_valid_o, data_error_valid_o}
+      {
+        wdata_error_valid_o,
+        ack_error_valid_o,
+        tag_error_valid_o,
+        data_error_valid_o,
+        pool_error_valid_o
+      }
   ))
   else $error("kls_core: unknown error report valid");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_valid_i |-> credit_grant == admit_i.pool_credit)
+  else $error("kls_core: admission of tracker %0d disagrees with its pool credit", admit_i.tracker);
+
 `endif
 
 endmodule

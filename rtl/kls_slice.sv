@@ -102,6 +102,8 @@ module kls_slice #(
   part_t retire_part;
   logic ingress_error_valid;
   kls_pkg::err_e ingress_error;
+  part_vec_t pool_available;
+  logic [1:0] snp_held;
 
   // Initialization
   logic init_valid;
@@ -255,6 +257,10 @@ module kls_slice #(
   kls_pkg::err_e data_error;
   way_t data_error_way;
   set_t pipe_error_set;
+  logic pool_error_valid;
+  kls_pkg::err_e pool_error;
+  set_t pool_error_set;
+  way_t pool_error_way;
   logic core_wdata_ready;
 
   // Ingress
@@ -279,6 +285,7 @@ module kls_slice #(
       .free_valid_i    (free_valid),
       .free_tracker_i  (free_tracker),
       .maint_busy_i    (1'b0),
+      .pool_available_i(pool_available),
       .admit_valid_o   (admit_valid),
       .admit_o         (admit),
       .retire_valid_i  (retire_valid),
@@ -300,6 +307,9 @@ module kls_slice #(
       .enable_i           (enable_i),
       .part_cfg_i         (part_cfg_i),
       .occupancy_o        (occupancy_o),
+      .pool_used_o        (pool_used_o),
+      .pool_available_o   (pool_available),
+      .snp_held_o         (snp_held),
       .free_valid_o       (free_valid),
       .free_tracker_o     (free_tracker),
       .admit_valid_i      (admit_valid),
@@ -418,7 +428,11 @@ module kls_slice #(
       .data_error_valid_o (data_error_valid),
       .data_error_o       (data_error),
       .data_error_way_o   (data_error_way),
-      .error_set_o        (pipe_error_set)
+      .error_set_o        (pipe_error_set),
+      .pool_error_valid_o (pool_error_valid),
+      .pool_error_o       (pool_error),
+      .pool_error_set_o   (pool_error_set),
+      .pool_error_way_o   (pool_error_way)
   );
 
   // Data array
@@ -561,6 +575,7 @@ module kls_slice #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .snp_avail_o       (snp_avail),
+      .snp_held_i        (snp_held),
       .snp_send_valid_i  (snp_send_valid),
       .snp_send_op_i     (snp_send_op),
       .snp_send_addr_i   (snp_send_addr),
@@ -667,9 +682,6 @@ module kls_slice #(
   assign io_rsp_valid_o = 1'b0;
   assign io_rsp_o = '0;
 
-  // Sharer pool not built yet
-  assign pool_used_o = '0;
-
   // Queue the error reports of every unit
   typedef struct packed {
     kls_pkg::err_e code;
@@ -686,6 +698,7 @@ module kls_slice #(
   error_report_t                    queued_error;
 
   assign error_valid = {
+    pool_error_valid,
     ingress_error_valid,
     mem_error_valid,
     dir_error_valid,
@@ -695,6 +708,7 @@ module kls_slice #(
     tag_error_valid
   };
   assign error_report = {
+    error_report_t'{code: pool_error, set: pool_error_set, way: pool_error_way},
     error_report_t'{code: ingress_error, set: '0, way: '0},
     error_report_t'{code: mem_error, set: '0, way: '0},
     error_report_t'{code: dir_error, set: '0, way: '0},

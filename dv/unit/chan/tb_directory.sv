@@ -114,6 +114,7 @@ module tb_directory;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .snp_avail_o       (snp_avail),
+      .snp_held_i        (2'b00),
       .snp_send_valid_i  (snp_send_valid),
       .snp_send_op_i     (snp_send_op),
       .snp_send_addr_i   (snp_send_addr),

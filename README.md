@@ -35,12 +35,12 @@ Working now:
 
 - Ingress with per-partition virtual queues, reserved and capped entries, registered per-partition ready bits, tracker credits and weighted deficit round robin.
 - Six-stage tag pipeline with SECDED tags, four-cycle write bypass and resource sleeps; data array of four banks with SECDED per 64-bit word.
-- Inline directory with owner pointer and cluster vector, snoops with target vectors, ack collection, CompAck.
+- Inline directory with owner pointer, cluster vector and pointers into a shared sharer pool with per-partition quotas and credits, snoops with target vectors, ack collection, CompAck.
 - 48 trackers with same-line ordering by admission, line buffers, 16-entry writeback buffer with eviction and deletion reserves, 48-entry pending-write table, AXI4 master.
 - Per-partition tree pseudo-LRU, victim choice over the way mask with occupancy bounds.
 - Initialization sweep, APB4 registers with per-partition configuration, error log, interrupt and counters.
 
-Not yet built: I/O requests and stashing, the shared sharer pool, line deletion and the suspect table (see Known issues).
+Not yet built: I/O requests and stashing, line deletion and the suspect table (see Known issues).
 
 The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models (`dv/env`, `dv/tests`), unit testbenches of every unit (`dv/unit`) run by `make test`, and a table of 30 deliberate test bugs (`dv/mutants`) run by `make mutants` in CI, of which 29 are caught and one is waived as equivalent.
 
@@ -80,19 +80,21 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | not measured (needs stashing) | |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −280 ps (4.52 M cells, two attempts, see Known issues) | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −0.41 ps (4.66 M cells, with the sharer pool, see Known issues) | `make synth` |
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - I/O requests, stashing and the permission matrix are not built, so `io_req_ready_o` stays low. The isolation target needs stashing and is not measured.
-- The shared sharer pool and the pool quotas are not built. Every shared line uses the cluster vector, and the pool-use counters read zero.
+- The reference model does not predict pool pointers yet, so every top-level test in which a line becomes shared inside its partition stops at the first pool pointer, among them `top_model_pool_credit`.
+- A pool pointer in a tag entry with an uncorrectable error is lost with the entry, so its pool entry stays taken, and counted against its partition, until reset.
+- AckData from pool holders that answer the back-invalidation of a victim is taken, not dropped, as it is for cluster vectors (the issue behind `top_model_cases`). Acks to an upgrade or ReadUnique under a pool pointer have their data dropped.
 - Line deletion, the suspect table and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails.
 - The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
 - `top_reset_mid_traffic` fails: the reference model flags a no_alloc answer while another miss in flight had taken the last invalid way, which the specification allows. The model must learn that rule.
 - `top_random_backpressure` fails: the reference model expects a WriteBack to retire when its RspWbComp reaches the port, while the specification lets it retire when the response is queued. The model must follow the specification.
-- The full build misses 320 MHz before placement by 280 ps at the slow corner (`make synth`, second attempt; the first missed by 358 ps). The failing paths run from the partition occupancy through the S3 decision into the writeback buffer's availability flags, and need the reservation registered into S4.
+- The full build misses 320 MHz before placement by 0.41 ps at the slow corner (`make synth`, one run with the sharer pool). The failing path runs from the core request port through the ingress accounting into the registered ready bits (`core_ready_q`). The next four reported endpoints are other bits of the same ready flags and meet with 27 ps or more.
 - Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
 - No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
 - A correctable data error is corrected on every read, but the corrected data is not written back, and an uncorrectable data read does not set the tag's poison bits. The data array's check bits keep such a line poisoned.
