@@ -100,7 +100,6 @@ class ModelBridge:
             initial=env.initial_value,
             slice_of=slice_of,
             raise_on_violation=False,
-            pool_served=env.features["pool"],
             stash_served=env.features["stash"],
         )
         self.seen = 0

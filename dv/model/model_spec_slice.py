@@ -8,7 +8,12 @@ from model_bench import pattern
 
 FAULTS = ("early_pull", "data_before_ack", "skip_victim_snoop", "drop_dirty_victim",
           "shared_for_exclusive", "no_cluster_bit", "read_behind_write", "no_compack_wait",
-          "victim_over_mask", "no_alloc_beside_free_way", "victim_beside_free_way")
+          "victim_over_mask", "no_alloc_beside_free_way", "victim_beside_free_way",
+          "comp_under_cluster", "evict_clears_cluster_bit")
+
+# Test bugs that need the sharer pool
+POOL_FAULTS = ("pool_over_quota", "pool_entry_in_use", "pool_vector_drops_owner",
+               "evict_empties_pool_early")
 
 
 class Tag:
@@ -44,6 +49,7 @@ class Request:
         self.tracker = None
         self.wdata = None
         self.compack = None
+        self.credit = False
 
 
 class SpecSlice:
@@ -53,7 +59,8 @@ class SpecSlice:
     deliberate protocol breaks (test bugs) that the model must flag.
     """
 
-    def __init__(self, model, seed, lines, masks, max_lines=None, faults=()):
+    def __init__(self, model, seed, lines, masks, max_lines=None, faults=(), pool_quotas=None,
+                 pool_entries=0):
         self.model = model
         self.build = model.build
         self.rng = random.Random(seed)
@@ -74,8 +81,15 @@ class SpecSlice:
         self.snoop_acks = {}
         self.processes = []
         self.cycle = 0
+        self.pool_quotas = pool_quotas or {}
+        self.pool = {}
+        self.pool_free = list(range(pool_entries))
+        self.credits = [0] * len(masks)
+        self.pool_taken = 0
+        self.pool_fallbacks = 0
         for part, mask in enumerate(masks):
-            model.set_partition(part, way_mask=mask, max_lines=self.max_lines.get(part))
+            model.set_partition(part, way_mask=mask, max_lines=self.max_lines.get(part),
+                                pool_quota=self.pool_quotas.get(part, 0))
         model.config_settled()
         model.event(0, {"kind": EventKind.INIT_DONE})
 
@@ -281,6 +295,8 @@ class SpecSlice:
     def covered(self, tag):
         if tag.mode == DirMode.OWNER:
             return {tag.payload}
+        if tag.mode == DirMode.POOL:
+            return set(self.pool[tag.payload])
         if tag.mode == DirMode.CLUSTER:
             cores = set()
             for cluster in range(self.build.clusters):
@@ -292,6 +308,66 @@ class SpecSlice:
     def occupancy(self, part):
         lines = sum(1 for tag in self.tags.values() if tag.part == part)
         return lines + sum(1 for owner in self.reserved.values() if owner == part)
+
+    # Sharer pool
+
+    def pool_held(self, part):
+        return sum(1 for tag in self.tags.values() if tag.mode == DirMode.POOL and tag.part == part)
+
+    def grant_credit(self, request):
+        """Give a ReadShared a pool credit at admission when its partition and the pool allow."""
+        if request.opcode != CoreOp.READ_SHARED:
+            return
+        part = request.part
+        fits = self.pool_held(part) + self.credits[part] < self.pool_quotas.get(part, 0)
+        spare = len(self.pool_free) - sum(self.credits)
+        if spare > 0 and (fits or "pool_over_quota" in self.faults):
+            request.credit = True
+            self.credits[part] += 1
+
+    def return_credit(self, request):
+        if request.credit:
+            request.credit = False
+            self.credits[request.part] -= 1
+
+    def take_entry(self, request, tag):
+        """Index of the pool entry for a line that becomes shared, or None to fall back."""
+        credit = request.credit
+        self.return_credit(request)
+        if not credit:
+            self.pool_fallbacks += 1
+            return None
+        if "pool_entry_in_use" in self.faults and self.pool:
+            return self.rng.choice(sorted(self.pool))
+        # The entry counts against the partition of the line
+        fits = self.pool_held(tag.part) < self.pool_quotas.get(tag.part, 0)
+        if not (fits or "pool_over_quota" in self.faults):
+            self.pool_fallbacks += 1
+            return None
+        self.pool_taken += 1
+        return self.pool_free.pop(self.rng.randrange(len(self.pool_free)))
+
+    def set_dir(self, tag, mode, payload, vector=None):
+        """Change a tag's directory state, freeing or taking pool entries."""
+        if tag.mode == DirMode.POOL and (mode, payload) != (tag.mode, tag.payload):
+            self.pool.pop(tag.payload, None)
+            if tag.payload not in self.pool_free:
+                self.pool_free.append(tag.payload)
+        if mode == DirMode.POOL and vector is not None:
+            self.pool[payload] = set(vector)
+        tag.mode, tag.payload = mode, payload
+
+    def replace(self, place, tag, old):
+        if old is not None and old.mode == DirMode.POOL:
+            self.set_dir(old, DirMode.NONE, 0)
+        self.tags[place] = tag
+
+    def leave(self, tag, core, opcode):
+        """An Evict or a WriteBack that is not accepted clears the core's pool bit."""
+        vector = self.pool[tag.payload]
+        vector.discard(core.index)
+        early = opcode == CoreOp.EVICT and "evict_empties_pool_early" in self.faults
+        return not vector or early
 
     def victim(self, line, part):
         set_index = self.build.set_of(line)
@@ -378,6 +454,7 @@ class SpecSlice:
         yield from self.wait(lambda: self.free_trackers)
         tracker = self.free_trackers.pop(0)
         request.tracker = tracker
+        self.grant_credit(request)
         line = request.line
         core = self.cores[request.core]
         early_pull = (request.opcode == CoreOp.WRITE_BACK and "early_pull" in self.faults
@@ -424,6 +501,10 @@ class SpecSlice:
         if tag is not None and tag.mode == DirMode.OWNER and tag.payload == core.index:
             tag.mode, tag.payload, tag.data, tag.dirty = DirMode.NONE, 0, request.wdata, True
             self.commit(request.tracker, place, tag, hit=1, opcode=3, part=request.part)
+        elif tag is not None and tag.mode == DirMode.POOL:
+            if self.leave(tag, core, CoreOp.WRITE_BACK):
+                self.set_dir(tag, DirMode.NONE, 0)
+                self.commit(request.tracker, place, tag, hit=1, opcode=3, part=request.part)
         self.complete_write(core, request)
 
     def evict(self, request):
@@ -433,6 +514,16 @@ class SpecSlice:
         if tag is not None and tag.mode == DirMode.OWNER and tag.payload == core.index:
             tag.mode, tag.payload = DirMode.NONE, 0
             self.commit(request.tracker, place, tag, hit=1, opcode=4, part=request.part)
+        elif tag is not None and tag.mode == DirMode.POOL:
+            if self.leave(tag, core, CoreOp.EVICT):
+                self.set_dir(tag, DirMode.NONE, 0)
+                self.commit(request.tracker, place, tag, hit=1, opcode=4, part=request.part)
+        elif (tag is not None and tag.mode == DirMode.CLUSTER
+              and "evict_clears_cluster_bit" in self.faults):
+            bit = 1 << self.build.cluster_of(core.index)
+            if tag.payload & bit and tag.payload != bit:
+                tag.payload &= ~bit
+                self.commit(request.tracker, place, tag, hit=1, opcode=4, part=request.part)
         self.complete_write(core, request)
         yield lambda: True
 
@@ -444,10 +535,32 @@ class SpecSlice:
         action = lambda: self.send_rsp(core, request, CoreRsp.RSP_WB_COMP)
         self.spawn(self.later(action, self.rng.randrange(1, 40)))
 
+    def upgrade_in_place(self, tag, core):
+        """True when a CleanUnique is answered with RspComp after invalidating the others."""
+        if tag.mode == DirMode.POOL:
+            return core.index in self.pool[tag.payload]
+        if tag.mode == DirMode.CLUSTER and "comp_under_cluster" in self.faults:
+            return bool(tag.payload >> self.build.cluster_of(core.index) & 1)
+        return False
+
+    def upgrade(self, request, place, tag):
+        core = self.cores[request.core]
+        tracker = request.tracker
+        others = self.covered(tag) - {core.index}
+        if others:
+            self.snoop(tracker, request.line, others, SnpOp.SNP_INVALIDATE)
+            yield from self.wait(self.snoop_done(tracker, others))
+            self.dirty_ack(tracker)
+        self.set_dir(tag, DirMode.OWNER, core.index)
+        self.commit(tracker, place, tag, hit=1, opcode=request.opcode, part=request.part)
+        self.send_rsp(core, request, CoreRsp.RSP_COMP)
+        yield from self.wait(lambda: request.compack is not None)
+
     def read(self, request):
         core = self.cores[request.core]
         place = self.find(request.line)
         if place is None:
+            self.return_credit(request)
             yield from self.miss(request)
             return
         tag = self.tags[place]
@@ -459,9 +572,13 @@ class SpecSlice:
             self.send_rsp(core, request, CoreRsp.RSP_COMP)
             yield from self.wait(lambda: request.compack is not None)
             return
+        if request.opcode == CoreOp.CLEAN_UNIQUE and self.upgrade_in_place(tag, core):
+            yield from self.upgrade(request, place, tag)
+            return
         others = self.covered(tag) - {core.index}
         if tag.mode == DirMode.OWNER and tag.payload == core.index:
             others = set()
+        becomes_shared = False
         if unique:
             final = (DirMode.OWNER, core.index)
             resp = DataResp.DATA_UNIQUE
@@ -470,18 +587,27 @@ class SpecSlice:
             final = (DirMode.CLUSTER, tag.payload | (0 if "no_cluster_bit" in self.faults else bit))
             resp = DataResp.DATA_SHARED
             others = set()
+        elif tag.mode == DirMode.POOL:
+            final = (DirMode.POOL, tag.payload)
+            resp = DataResp.DATA_SHARED
+            others = set()
+            self.pool[tag.payload].add(core.index)
         elif others:
             final = (DirMode.CLUSTER, (1 << self.build.cluster_of(tag.payload)) | bit)
             resp = DataResp.DATA_SHARED
             opcode = SnpOp.SNP_SHARED
+            becomes_shared = True
         else:
             final = (DirMode.OWNER, core.index)
             resp = DataResp.DATA_SHARED if "shared_for_exclusive" in self.faults \
                 else DataResp.DATA_EXCLUSIVE
-        early_commit = self.rng.random() < 0.5
+        if not becomes_shared:
+            self.return_credit(request)
+        # A pool entry is taken only by the completion pass
+        early_commit = self.rng.random() < 0.5 and not request.credit
         changed = (tag.mode, tag.payload) != final
         if early_commit and (changed or self.rng.random() < 0.3):
-            tag.mode, tag.payload = final
+            self.set_dir(tag, *final)
             self.commit(tracker, place, tag, hit=1, opcode=request.opcode, part=request.part)
         if others:
             self.snoop(tracker, request.line, others, opcode)
@@ -490,8 +616,16 @@ class SpecSlice:
                 dirty = self.dirty_ack(tracker)
                 if dirty is not None:
                     tag.data, tag.dirty = dirty, True
+        vector = None
+        if becomes_shared:
+            index = self.take_entry(request, tag)
+            if index is not None:
+                vector = {core.index}
+                if "pool_vector_drops_owner" not in self.faults:
+                    vector.add(tag.payload)
+                final = (DirMode.POOL, index)
         if not early_commit or tag.dirty and others:
-            tag.mode, tag.payload = final
+            self.set_dir(tag, *final, vector=vector)
             self.commit(tracker, place, tag, hit=1, opcode=request.opcode, part=request.part)
         self.send_data(core, request, resp, tag.data)
         if "no_compack_wait" not in self.faults:
@@ -533,11 +667,11 @@ class SpecSlice:
         victim_first = old is not None and self.covered(old) and self.rng.random() < 0.5
         if old is not None:
             self.locks[old.line] = tracker
+            holders = self.covered(old)
         if not victim_first:
-            self.tags[place] = tag
+            self.replace(place, tag, old)
             self.commit(tracker, place, tag, alloc=1, opcode=request.opcode, part=request.part)
         if old is not None:
-            holders = self.covered(old)
             dirty = old.data if old.dirty else None
             if holders and "skip_victim_snoop" not in self.faults:
                 self.snoop(tracker, old.line, holders, SnpOp.SNP_INVALIDATE)
@@ -548,7 +682,7 @@ class SpecSlice:
                 self.spawn(self.write_memory(old.line, dirty))
             del self.locks[old.line]
         if victim_first:
-            self.tags[place] = tag
+            self.replace(place, tag, old)
             self.commit(tracker, place, tag, alloc=1, opcode=request.opcode, part=request.part)
         tag.data = yield from self.read_memory(tracker, line)
         self.send_data(core, request, resp, tag.data)

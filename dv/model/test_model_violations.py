@@ -150,15 +150,6 @@ def test_stash_quota_exceeded():
     flagged("occupancy", bench.commit, LINE + 0x400, 1, tracker=2, part=2, stash=1, alloc=1)
 
 
-def test_pool_quota_exceeded():
-    bench = Bench(pool_served=True)
-    bench.init()
-    bench.model.set_partition(1, pool_quota=1)
-    bench.commit(LINE, 0, tracker=1, part=1, mode=DirMode.POOL, payload=3, alloc=1)
-    flagged("occupancy", bench.commit, OTHER, 0, tracker=2, part=1, mode=DirMode.POOL,
-            payload=4, alloc=1)
-
-
 # Deleted entries
 
 def test_allocation_into_configured_deletion():
@@ -249,8 +240,8 @@ def test_writeback_by_non_owner_changes_directory():
     bench.req(0, 2, CoreOp.WRITE_BACK, LINE)
     bench.rsp(0, 2, 4, CoreRsp.RSP_PULL)
     bench.wdata(4, pattern(LINE))
-    bench.commit(LINE, 2, tracker=4, mode=DirMode.NONE, dirty=1, opcode=CoreOp.WRITE_BACK)
-    flagged("outcome", bench.rsp, 0, 2, 4, CoreRsp.RSP_WB_COMP)
+    flagged("outcome", bench.commit, LINE, 2, tracker=4, mode=DirMode.NONE, dirty=1,
+            opcode=CoreOp.WRITE_BACK)
 
 
 def test_victim_under_a_line_in_use():
@@ -545,12 +536,6 @@ def test_snoop_address_offset():
 def test_commit_to_wrong_set():
     bench = started()
     flagged("payload", bench.commit, LINE, 0, tracker=1, set_index=7)
-
-
-def test_pool_pointer_not_served():
-    bench = started()
-    flagged("payload", bench.commit, LINE, 0, tracker=1, mode=DirMode.POOL, payload=1,
-            alloc=1)
 
 
 # End of test

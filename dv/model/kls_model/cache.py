@@ -36,13 +36,22 @@ class StimulusError(Exception):
 
 @dataclass(frozen=True)
 class DirState:
-    """Directory state of a line in a slice. ``present`` is False when the slice lacks it."""
+    """Directory state of a line in a slice. ``present`` is False when the slice lacks it.
+
+    A pool pointer carries the cores of its vector as the model tracks them
+    (``vector``, None when the vector counts as every core) and the cores whose
+    Evict or WriteBack may have cleared their bit already (``leaving``). Neither
+    takes part in comparisons, because the event port shows only the index.
+    """
 
     present: bool = False
     mode: int = DirMode.NONE
     payload: int = 0
+    vector: frozenset = field(default=None, compare=False)
+    leaving: frozenset = field(default=frozenset(), compare=False)
 
     def covered(self, build):
+        """Cores that may hold the line under this state."""
         if not self.present or self.mode == DirMode.NONE:
             return frozenset()
         if self.mode == DirMode.OWNER:
@@ -53,7 +62,15 @@ class DirState:
                 if (self.payload >> cluster) & 1:
                     cores |= build.cluster_cores_of(cluster)
             return frozenset(cores)
-        return frozenset(range(build.cores))
+        if self.vector is None:
+            return frozenset(range(build.cores))
+        return self.vector
+
+    def required(self, build):
+        """Cores that the slice must still snoop to invalidate the line."""
+        if self.mode == DirMode.POOL and self.vector is not None:
+            return self.vector - self.leaving
+        return self.covered(build)
 
     def __str__(self):
         if not self.present:
@@ -64,7 +81,11 @@ class DirState:
             return f"owner {self.payload}"
         if self.mode == DirMode.CLUSTER:
             return f"clusters {self.payload:#x}"
-        return f"pool {self.payload}"
+        if self.payload is None:
+            return "any pool entry"
+        if self.vector is None:
+            return f"pool {self.payload} (every core)"
+        return f"pool {self.payload} cores {sorted(self.vector)}"
 
 
 ABSENT = DirState()
@@ -80,6 +101,20 @@ def clusters(vector):
 
 NONE_STATE = DirState(True, DirMode.NONE, 0)
 
+# Any pool entry, as an allowed outcome where the entry index is the slice's choice
+ANY_POOL = DirState(True, DirMode.POOL, None)
+
+
+def matches(now, allowed):
+    """True when a directory state is one of the allowed outcomes."""
+    for state in allowed:
+        if state.payload is None and state.mode == DirMode.POOL:
+            if now.present and now.mode == DirMode.POOL:
+                return True
+        elif now == state:
+            return True
+    return False
+
 
 @dataclass
 class Entry:
@@ -91,8 +126,15 @@ class Entry:
     mode: int = DirMode.NONE
     payload: int = 0
 
-    def dir_state(self):
-        return DirState(True, self.mode, self.payload) if self.valid else ABSENT
+
+@dataclass
+class PoolEntry:
+    """A pool entry in use: its line, the line's partition and the vector's cores."""
+
+    line: int
+    part: int
+    cores: set
+    bad: bool = False
 
 
 @dataclass
@@ -171,6 +213,7 @@ class SliceState:
         self.writes = {}
         self.write_lines = {}
         self.write_data = []
+        self.pool = {}
 
     def entry(self, set_index, way):
         return self.entries.get((set_index, way), Entry())
@@ -179,7 +222,28 @@ class SliceState:
         place = self.where.get(line)
         if place is None:
             return ABSENT
-        return self.entries[place].dir_state()
+        return self.dir_of(self.entries[place])
+
+    def leaving(self, line):
+        """Cores with an Evict or WriteBack of the line that has not retired yet."""
+        return frozenset(request.core for request in self.requests.values()
+                         if request.line == line
+                         and request.opcode in (CoreOp.WRITE_BACK, CoreOp.EVICT))
+
+    def dir_of(self, entry):
+        """Directory state of a tag entry, with the tracked cores of its pool vector."""
+        if not entry.valid:
+            return ABSENT
+        if entry.mode != DirMode.POOL:
+            return DirState(True, entry.mode, entry.payload)
+        held = self.pool.get(entry.payload)
+        if held is None or held.line != entry.line or held.bad:
+            return DirState(True, entry.mode, entry.payload)
+        vector = frozenset(held.cores)
+        return DirState(True, entry.mode, entry.payload, vector, self.leaving(entry.line) & vector)
+
+    def pool_used(self, part):
+        return sum(1 for held in self.pool.values() if held.part == part)
 
 
 def _checked(method):
@@ -209,12 +273,11 @@ class CacheModel:
     """
 
     def __init__(self, build, initial=None, slice_of=None, raise_on_violation=True,
-                 pool_served=False, stash_served=False):
+                 stash_served=False):
         self.build = build_by_name(build)
         self.initial = initial
         self.slice_of = slice_of
         self.raise_on_violation = raise_on_violation
-        self.pool_served = pool_served
         self.stash_served = stash_served
         self.cycle = None
         self.now = 0
@@ -333,10 +396,28 @@ class CacheModel:
             return {("rsp", CoreRsp.RSP_WB_COMP)}, None, frozenset(), after
         probe = Request(0, core, 0, 0, opcode, line, 0)
         probe.prior = prior
-        return self._expected(probe)
+        responses, snoop_op, targets, finals = self._expected(probe)
+        return responses, snoop_op, targets, finals[0]
 
     def occupancy(self, slice_index, part):
         return self.slices[slice_index].occupancy[part]
+
+    def pool_used(self, slice_index, part):
+        """Pool entries that lines of a partition hold in a slice, from the EvCommit events."""
+        return self.slices[slice_index].pool_used(part)
+
+    def pool_vector(self, slice_index, line):
+        """Cores of the pool vector of a line as the model tracks them, or None."""
+        state = self.slices[slice_index].state(line)
+        if not state.present or state.mode != DirMode.POOL:
+            return None
+        return state.covered(self.build)
+
+    def pool_quota(self, part):
+        """The largest pool quota of a partition that an operation may still use."""
+        default = self.build.pool_entries // self.build.partitions
+        return max(default if cfg.pool_quota is None else cfg.pool_quota
+                   for cfg in self.part_cfgs[part])
 
     def entry(self, slice_index, set_index, way):
         return self.slices[slice_index].entry(set_index, way)
@@ -401,7 +482,7 @@ class CacheModel:
             if record.tracker != tracker or record.created > released:
                 continue
             if record.removed:
-                pending = record.prior.covered(self.build) - record.invalidated
+                pending = record.prior.required(self.build) - record.invalidated
                 self._check("snoop", not pending, slice_index, record.line,
                             f"tracker {tracker} reused before its victim was invalidated in "
                             f"cores {sorted(pending)}")
@@ -454,7 +535,11 @@ class CacheModel:
                 if snoop.line == request.line and snoop.sent > start and not snoop.victim]
 
     def _expected(self, request):
-        """Expected (responses, snoop opcode, snoop targets, final state) of a request."""
+        """Expected (responses, snoop opcode, snoop targets, allowed final states) of a request.
+
+        A line that becomes shared may take a pool entry or the cluster vector,
+        because the pool credit of the request is not visible at the ports.
+        """
         build = self.build
         prior = request.prior
         core = request.core
@@ -463,32 +548,40 @@ class CacheModel:
                 or (prior.mode == DirMode.OWNER and prior.payload == core))
         if request.opcode == CoreOp.READ_SHARED:
             if free:
-                return {("data", DataResp.DATA_EXCLUSIVE)}, None, frozenset(), owner(core)
+                return {("data", DataResp.DATA_EXCLUSIVE)}, None, frozenset(), (owner(core),)
             if prior.mode == DirMode.CLUSTER:
                 return ({("data", DataResp.DATA_SHARED)}, None, frozenset(),
-                        clusters(prior.payload | bit))
+                        (clusters(prior.payload | bit),))
+            if prior.mode == DirMode.POOL:
+                return {("data", DataResp.DATA_SHARED)}, None, frozenset(), (prior,)
             if prior.mode == DirMode.OWNER:
                 other = 1 << build.cluster_of(prior.payload)
                 return ({("data", DataResp.DATA_SHARED)}, SnpOp.SNP_SHARED,
-                        frozenset([prior.payload]), clusters(other | bit))
+                        frozenset([prior.payload]), (clusters(other | bit), ANY_POOL))
         else:
             if request.opcode == CoreOp.CLEAN_UNIQUE and prior == owner(core):
-                return {("rsp", CoreRsp.RSP_COMP)}, None, frozenset(), owner(core)
+                return {("rsp", CoreRsp.RSP_COMP)}, None, frozenset(), (owner(core),)
             others = prior.covered(build) - {core}
-            if not others:
-                return {("data", DataResp.DATA_UNIQUE)}, None, frozenset(), owner(core)
-            return ({("data", DataResp.DATA_UNIQUE)}, SnpOp.SNP_INVALIDATE, others,
-                    owner(core))
-        return set(), None, frozenset(), prior
+            snoop_op = SnpOp.SNP_INVALIDATE if others else None
+            # Only a good pool vector with the requester's bit names it exactly
+            if (request.opcode == CoreOp.CLEAN_UNIQUE and prior.mode == DirMode.POOL
+                    and prior.vector is not None and core in prior.vector):
+                return {("rsp", CoreRsp.RSP_COMP)}, snoop_op, others, (owner(core),)
+            return {("data", DataResp.DATA_UNIQUE)}, snoop_op, others, (owner(core),)
+        return set(), None, frozenset(), (prior,)
 
     def _check_snoops(self, slice_index, request, opcode, targets, waiting=True):
         state = self.slices[slice_index]
         line = request.line
         snoops = self._own_snoops(slice_index, request)
         sent = frozenset().union(*[snoop.targets for snoop in snoops]) if snoops else frozenset()
-        self._check("snoop", sent == targets, slice_index, line,
+        # A core whose Evict or WriteBack was still open may have left the pool vector
+        required = targets - request.prior.leaving
+        expected = (f"{sorted(targets)}" if required == targets
+                    else f"{sorted(required)} and maybe {sorted(targets - required)}")
+        self._check("snoop", required <= sent <= targets, slice_index, line,
                     f"{request.opcode.name} of core {request.core} on {request.prior}: snooped "
-                    f"{sorted(sent)}, expected {sorted(targets)}")
+                    f"{sorted(sent)}, expected {expected}")
         for snoop in snoops:
             self._check("snoop", snoop.opcode == opcode, slice_index, line,
                         f"{request.opcode.name} on {request.prior} sent "
@@ -502,7 +595,7 @@ class CacheModel:
                     f"response to core {request.core} left before every snoop ack of the line "
                     f"arrived (missing {[sorted(set(s.targets) - s.acked) for s in waiting]})")
 
-    def _check_final(self, slice_index, request, expected, present):
+    def _check_final(self, slice_index, request, finals, present):
         state = self.slices[slice_index]
         line = request.line
         now = state.state(line)
@@ -510,9 +603,9 @@ class CacheModel:
             self._check("outcome", not now.present, slice_index, line,
                         f"no_alloc response but the slice holds the line ({now})")
             return
-        self._check("outcome", now == expected, slice_index, line,
+        self._check("outcome", matches(now, finals), slice_index, line,
                     f"{request.opcode.name} of core {request.core} on {request.prior}: directory "
-                    f"is {now} at the response, expected {expected}")
+                    f"is {now} at the response, expected {' or '.join(map(str, finals))}")
         if not request.prior.present and now.present:
             part = state.entries[state.where[line]].part
             self._check("outcome", part == request.part, slice_index, line,
@@ -561,6 +654,8 @@ class CacheModel:
         self._check_snoops(slice_index, request, snoop_op, targets)
         self._check_final(slice_index, request, final, not no_alloc)
         self._check_not_snooped(slice_index, request)
+        if not no_alloc:
+            self._join_pool(slice_index, line, request.core)
         golden_data, golden_poison = self.golden.current(line)
         self._check("golden", same_line(data["data"], data["poison"], golden_data, golden_poison),
                     slice_index, line,
@@ -680,6 +775,11 @@ class CacheModel:
                 dirty = state.entries[state.where[line]].dirty
                 self._check("outcome", dirty, slice_index, line,
                             "WriteBack by the owner left the line clean")
+        elif prior.present and prior.mode == DirMode.POOL:
+            # The commit that emptied the vector was checked when it came
+            self._check("outcome", now == prior or now == NONE_STATE, slice_index, line,
+                        f"{request.opcode.name} of core {request.core} on {prior} changed "
+                        f"the directory to {now}")
         else:
             self._check("outcome", now == prior, slice_index, line,
                         f"{request.opcode.name} of core {request.core} on {prior} changed "
@@ -689,6 +789,7 @@ class CacheModel:
         self._retire(slice_index, request)
         request.settled = True
         state.queued[(request.core, request.txn_id)] = request
+        self._leave_pool(slice_index, request)
 
     def _settle_silent_evict(self, slice_index, request, seen, check, text):
         """Retire an Evict that committed nothing, given the state it must have met."""
@@ -699,6 +800,29 @@ class CacheModel:
         request.settled = True
         del state.requests[(request.core, request.txn_id)]
         state.queued[(request.core, request.txn_id)] = request
+        self._leave_pool(slice_index, request)
+
+    # Pool vectors
+
+    def _join_pool(self, slice_index, line, core):
+        """A core received the line while it is under a good pool vector."""
+        state = self.slices[slice_index]
+        place = state.where.get(line)
+        if place is None or state.entries[place].mode != DirMode.POOL:
+            return
+        held = state.pool.get(state.entries[place].payload)
+        if held is not None and held.line == line and not held.bad:
+            held.cores.add(core)
+
+    def _leave_pool(self, slice_index, request):
+        """A retired Evict or WriteBack has cleared its core from a good pool vector."""
+        state = self.slices[slice_index]
+        place = state.where.get(request.line)
+        if place is None or state.entries[place].mode != DirMode.POOL:
+            return
+        held = state.pool.get(state.entries[place].payload)
+        if held is not None and held.line == request.line and not held.bad:
+            held.cores.discard(request.core)
 
     def _settle_writes(self, slice_index, line, cause=None):
         """Retire the WriteBacks of a line that another operation shows to be done."""
@@ -735,7 +859,7 @@ class CacheModel:
         for key, record in list(state.records.items()):
             if record.tracker != tracker:
                 continue
-            pending = record.prior.covered(self.build) - record.invalidated
+            pending = record.prior.required(self.build) - record.invalidated
             if record.line == request.line or not record.removed or not pending:
                 del state.records[key]
         state.tracker_snoops[tracker] = [snoop for snoop in state.tracker_snoops.get(tracker, [])
@@ -777,7 +901,7 @@ class CacheModel:
                 del state.open_snoops[snoop.snoop_id]
                 for key, record in list(state.records.items()):
                     if (record.removed and record.line == snoop.line
-                            and not record.prior.covered(self.build) - record.invalidated
+                            and not record.prior.required(self.build) - record.invalidated
                             and state.bound.get(record.tracker) is None):
                         del state.records[key]
             return
@@ -859,6 +983,8 @@ class CacheModel:
                     f"unknown event kind {kind}")
         if event["err"]:
             self._error_event(slice_index, event["err"])
+            if event["err"] == Err.POOL_FATAL:
+                self._pool_fatal(slice_index, event["err_set"], event["err_way"])
         elif kind == EventKind.ERROR:
             self._flag("payload", slice_index, None, "EvError with error code 0")
         if kind == EventKind.INIT_DONE:
@@ -877,6 +1003,16 @@ class CacheModel:
             if old is not None and old.valid:
                 self._remove(slice_index, place, old, event["tracker"])
                 del state.entries[place]
+
+    def _pool_fatal(self, slice_index, set_index, way):
+        """The pool vector of the tag entry at the error's location counts as every core."""
+        state = self.slices[slice_index]
+        entry = state.entry(set_index, way)
+        if not entry.valid or entry.mode != DirMode.POOL:
+            return
+        held = state.pool.get(entry.payload)
+        if held is not None and held.line == entry.line:
+            held.bad = True
 
     def _error_event(self, slice_index, code):
         if code > max(Err):
@@ -906,7 +1042,7 @@ class CacheModel:
         state.occupancy[old.part] -= 1
         record = state.records.get((tracker, old.line))
         if record is None:
-            record = Record(tracker, old.line, old.dir_state(), self.now)
+            record = Record(tracker, old.line, state.dir_of(old), self.now)
             state.records[(tracker, old.line)] = record
         record.removed = True
         for snoop in state.tracker_snoops.get(tracker, []):
@@ -933,6 +1069,7 @@ class CacheModel:
         old = state.entry(set_index, way)
         self._settle_before_commit(slice_index, event, old, new)
         evict = self._evict_of(slice_index, event, old, new)
+        self._check_release(slice_index, event, old, new)
         if new.valid:
             self._check("payload", build.set_of(new.line) == set_index, slice_index, line,
                         f"line committed to set {set_index}, its set is "
@@ -961,8 +1098,8 @@ class CacheModel:
         # Remember the state a tracker found, then update the shadow
         if new.valid:
             record_key = (tracker, new.line)
-            prior = old.dir_state() if old.valid and old.line == new.line else ABSENT
-            if record_key not in state.records and prior != new.dir_state():
+            prior = state.dir_of(old) if old.valid and old.line == new.line else ABSENT
+            if record_key not in state.records and prior != state.dir_of(new):
                 state.records[record_key] = Record(tracker, new.line, prior, self.now)
             if placed:
                 state.records[record_key].alloc_part = event["req_part"]
@@ -976,10 +1113,12 @@ class CacheModel:
                            f"line changed partition from {old.part} to {new.part}")
                 state.occupancy[old.part] -= 1
                 state.occupancy[new.part] += 1
+            self._pool_commit(slice_index, event, old, new)
             state.entries[place] = new
             state.where[new.line] = place
             self._check_quotas(slice_index, set_index, new)
         else:
+            self._pool_commit(slice_index, event, old, new)
             state.entries.pop(place, None)
         if evict is not None:
             self._bind(slice_index, evict, tracker)
@@ -1001,17 +1140,97 @@ class CacheModel:
                 self._settle(slice_index, request)
 
     def _evict_of(self, slice_index, event, old, new):
-        """The Evict of the owner that this commit carries out, if any."""
-        if event["opcode"] != CoreOp.EVICT or not old.valid or old.mode != DirMode.OWNER:
+        """The Evict that this commit carries out, if any.
+
+        That is an Evict of the owner, or an Evict that empties a pool vector.
+        """
+        if event["opcode"] != CoreOp.EVICT or not old.valid:
             return None
         if not new.valid or new.line != old.line:
             return None
-        for request in self.slices[slice_index].requests.values():
+        state = self.slices[slice_index]
+        if old.mode == DirMode.OWNER:
+            cores = {old.payload}
+        elif old.mode == DirMode.POOL and new.mode == DirMode.NONE:
+            held = state.pool.get(old.payload)
+            cores = held.cores if held is not None and held.line == old.line else set()
+        else:
+            return None
+        for request in state.requests.values():
             if (request.opcode == CoreOp.EVICT and request.line == old.line
-                    and request.core == old.payload and request.part == event["req_part"]
+                    and request.core in cores and request.part == event["req_part"]
                     and not request.effect):
                 return request
         return None
+
+    def _check_release(self, slice_index, event, old, new):
+        """An Evict or WriteBack may only clear an owner pointer or empty a pool vector."""
+        if event["opcode"] not in (CoreOp.EVICT, CoreOp.WRITE_BACK):
+            return
+        if not (old.valid and new.valid and old.line == new.line):
+            return
+        if (old.mode, old.payload) == (new.mode, new.payload):
+            return
+        if new.mode == DirMode.NONE and old.mode in (DirMode.OWNER, DirMode.POOL):
+            return
+        state = self.slices[slice_index]
+        self._flag("outcome", slice_index, new.line,
+                   f"{CoreOp(event['opcode']).name} changed {state.dir_of(old)} to "
+                   f"{state.dir_of(new)}")
+
+    def _pool_commit(self, slice_index, event, old, new):
+        """Free and take pool entries as a commit shows them, and check the pool rules."""
+        state = self.slices[slice_index]
+        build = self.build
+        same = old.valid and new.valid and old.line == new.line
+        old_pool = old.valid and old.mode == DirMode.POOL
+        new_pool = new.valid and new.mode == DirMode.POOL
+        opcode = event["opcode"]
+        name = CoreOp(opcode).name if opcode <= CoreOp.EVICT else f"opcode {opcode}"
+        if same and old_pool and new_pool and old.payload == new.payload:
+            return
+        line = new.line if new.valid else old.line
+
+        # Free the entry of the old state
+        if old_pool:
+            held = state.pool.get(old.payload)
+            if held is not None and held.line == old.line:
+                if same and new.mode == DirMode.NONE:
+                    remaining = set(held.cores) - state.leaving(line)
+                    self._check("outcome", opcode in (CoreOp.EVICT, CoreOp.WRITE_BACK)
+                                and not held.bad and not remaining, slice_index, line,
+                                f"{name} emptied pool entry {old.payload} while "
+                                + ("its vector counts as every core" if held.bad else
+                                   f"cores {sorted(remaining)} were still in it"))
+                elif same and new.mode != DirMode.OWNER:
+                    self._flag("outcome", slice_index, line,
+                               f"{name} changed pool entry {old.payload} to "
+                               f"{state.dir_of(new)}")
+                del state.pool[old.payload]
+
+        # Take the entry of the new state
+        if not new_pool:
+            return
+        index = new.payload
+        if not self._check("payload", index < build.pool_entries, slice_index, line,
+                           f"pool index {index} out of range ({build.pool_entries} entries)"):
+            return
+        other = state.pool.get(index)
+        self._check("outcome", other is None, slice_index, line,
+                    f"pool entry {index} taken while line {other.line if other else 0:#x} "
+                    f"still uses it")
+        becomes_shared = same and old.mode == DirMode.OWNER and opcode == CoreOp.READ_SHARED
+        self._check("outcome", becomes_shared, slice_index, line,
+                    f"{name} put the line under pool entry {index} from "
+                    f"{state.dir_of(old) if same else ABSENT}; only a ReadShared that snoops "
+                    f"an owner makes a line shared")
+        cores = {old.payload} if same and old.mode == DirMode.OWNER else set()
+        state.pool[index] = PoolEntry(line, new.part, cores)
+        used = state.pool_used(new.part)
+        quota = self.pool_quota(new.part)
+        self._check("occupancy", used <= quota, slice_index, line,
+                    f"partition {new.part} took pool entry {index} and uses {used} entries, "
+                    f"quota {quota}")
 
     def _check_dir_payload(self, slice_index, entry):
         build = self.build
@@ -1021,9 +1240,6 @@ class CacheModel:
         elif entry.mode == DirMode.CLUSTER:
             self._check("payload", entry.payload >> build.clusters == 0, slice_index, entry.line,
                         f"cluster vector {entry.payload:#x} names a missing cluster")
-        elif entry.mode == DirMode.POOL:
-            self._check("payload", self.pool_served, slice_index, entry.line,
-                        "pool pointer while the sharer pool is not served")
 
     def _check_quotas(self, slice_index, set_index, entry):
         state = self.slices[slice_index]
@@ -1039,15 +1255,6 @@ class CacheModel:
                 self._check("occupancy", count <= max(quotas), slice_index, entry.line,
                             f"partition {entry.part} has {count} stashed lines in set "
                             f"{set_index}, quota {max(quotas)}")
-        if entry.mode == DirMode.POOL:
-            quotas = [cfg.pool_quota for cfg in cfgs if cfg.pool_quota is not None]
-            if quotas:
-                count = sum(1 for other in state.entries.values()
-                            if other.valid and other.mode == DirMode.POOL
-                            and other.part == entry.part)
-                self._check("occupancy", count <= max(quotas), slice_index, entry.line,
-                            f"partition {entry.part} uses {count} pool entries, quota "
-                            f"{max(quotas)}")
 
     def _alloc_reason(self, slice_index, set_index, way, part, old, line):
         """Why an allocation breaks the rules under every recent setting, or None."""
@@ -1336,7 +1543,7 @@ class CacheModel:
                         "memory reads still in flight")
             for record in state.records.values():
                 if record.removed:
-                    pending = record.prior.covered(self.build) - record.invalidated
+                    pending = record.prior.required(self.build) - record.invalidated
                     self._check("snoop", not pending, index, record.line,
                                 f"replaced line never invalidated in cores {sorted(pending)}")
         # Compare the error log with its causes
