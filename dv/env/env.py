@@ -392,6 +392,10 @@ class Env:
                 shadow = self.model.model.occupancy(slice_index, part)
                 self.check(counted == shadow, f"OCCUPANCY of partition {part} in slice {slice_index} reads "
                                               f"{counted}, the event shadow holds {shadow} lines")
+                used = await self.regs.counter(slice_index, part, "pool_used")
+                held = self.model.model.pool_used(slice_index, part)
+                self.check(used == held, f"POOL_USED of partition {part} in slice {slice_index} reads {used}, "
+                                         f"the event shadow holds {held} pool entries")
         violations = self.model.call("finish", memory=self.memory_line, holders=self.holders.of)
         self.model.collect()
         stats = self.model.stats()
