@@ -110,12 +110,16 @@ class HeldSnoops:
 
 
 def pool_history(env, since=0):
-    """Takes, reuses and fallbacks of pool entries from the EvCommit events after a cycle."""
+    """Takes, reuses and fallbacks of pool entries from the EvCommit events after a cycle.
+
+    ``reused`` counts takes of an index that an earlier commit freed, and ``by_part``
+    the takes of each slice and line partition.
+    """
     events = sorted((event for history in env.commit_log.values() for event in history),
                     key=lambda event: event.cycle)
     entries = {}
     freed = set()
-    counts = {"taken": 0, "reused": 0, "fallback": 0, "freed": 0}
+    counts = {"taken": 0, "reused": 0, "fallback": 0, "freed": 0, "by_part": {}}
     for event in events:
         # Follow each tag entry, so that a replaced line frees its pool entry too
         place = (event.slice, event.set, event.way)
@@ -131,6 +135,8 @@ def pool_history(env, since=0):
             freed.add((event.slice, old[2]))
         if after is not None and after[0] == DirMode.POOL and after != before:
             counts["taken"] += 1
+            key = (event.slice, event.line_part)
+            counts["by_part"][key] = counts["by_part"].get(key, 0) + 1
             if (event.slice, after[1]) in freed:
                 counts["reused"] += 1
         if (event.opcode == RS and before is not None and before[0] == DirMode.OWNER
@@ -504,9 +510,11 @@ async def pool_random(dut):
     env.cycle_hooks.remove(step)
     await env.drain()
 
+    # A partition takes more entries than its quota only by reusing the quota of freed ones
     history = pool_history(env)
-    env.log.info("pool history: %s; POOL_USED peaks %s", history, peak)
+    recycled = sum(max(0, taken - quotas[part]) for (_, part), taken in history["by_part"].items())
+    env.log.info("pool history: %s; takes beyond the quota %d; POOL_USED peaks %s", history, recycled, peak)
     env.check(history["taken"] >= 10, f"only {history['taken']} pool entries taken")
     env.check(history["fallback"] >= 10, f"only {history['fallback']} fallbacks to the cluster vector")
-    env.check(history["reused"] >= 5, f"only {history['reused']} freed pool entries taken again")
+    env.check(recycled >= 10, f"only {recycled} entries taken on the quota of freed ones")
     await env.finish()
