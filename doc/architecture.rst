@@ -120,7 +120,7 @@ In the pipeline, a take and its conversion happen at the S3 commit, because S3 w
 
 The vector must be at S3 for the decision, so it is read at S1. ``kls_pool_port`` compares the line with the raw tag entries that leave the tag array at S1 and reads the pool index of the matching way. At S2 it checks that index against the corrected and bypassed entry, and takes the vector from the pool write of S4 or of the two cycles before when one matches, because the RAM read did not see them. The write of the operation in S4 during S3 never touches the entry of a line in S3, since both would be passes on the same line. If the index read at S1 was stale or carried a bit error, S2 finds no vector and the pass is retried, after its corrected tag entry has been written back.
 
-A victim under a pool pointer is chosen at S3, too late for that read. Its vector is read at S4 on the same port, which then wins over the read of S1, and its SnpInvalidate leaves two cycles after S4 with exactly the recorded cores. The snoop slot is reserved at S3 as for any snoop, and the directory counts such held slots when it offers new ones. A pass whose own snoop would leave in that cycle is retried. The victim's entry is freed at S4, before any new taker can write it.
+A victim under a pool pointer is chosen at S3, too late for that read. Its vector is read at S4 on the same port, which then wins over the read of S1, and its SnpInvalidate leaves two cycles after S4 with exactly the recorded cores. The snoop slot is reserved at S3 as for any snoop, and the directory counts such held slots when it offers new ones. A pass whose own snoop would leave in that cycle is retried. The victim's entry stays taken until the fill pass that replaces the victim frees it, so the event port never shows two lines under one entry.
 
 Pool errors are reported two cycles after S4 for both the line and the victim. A corrected vector is written back by the pass that reads it. An uncorrectable vector reads as every core and is never written, so it is reported at every use until its entry is freed. A pool pointer in a tag entry with an uncorrectable error is lost with the entry, so its pool entry stays taken, and counted against its partition, until reset.
 

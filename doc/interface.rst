@@ -264,7 +264,7 @@ The sharer pool follows these rules:
 * A ReadShared holds a pool credit of its partition from admission while the partition holds fewer pool entries and credits together than its pool quota and the pool has a free entry that no other credit claims. A pool entry is taken when the pass that takes it commits. An entry that a pass frees, and a credit that a pass returns, count for new credits from the cycle after that pass commits. A credit therefore always finds an entry.
 * A line that becomes shared takes a pool entry if its request holds a credit and the line belongs to the request's partition, and otherwise takes the cluster vector. Pool entries are counted against the partition of their line, so no partition holds more entries than its quota. A ReadShared returns its unused credit at its lookup pass, unless that pass snoops an owner, in which case its completion pass uses the credit or returns it.
 * An upgrade is answered with RspComp when the requester's bit is set in a good pool vector. The entry is freed when the owner pointer is set, after every ack of that transaction has arrived. A ReadUnique frees the entry in the same way.
-* A snoop for a pool vector targets exactly the cores whose bits are set, except the requester. A line under a pool pointer that is chosen as a victim frees its entry in the pass that chooses it, and its back-invalidation targets exactly the cores of its vector.
+* A snoop for a pool vector targets exactly the cores whose bits are set, except the requester. A line under a pool pointer that is chosen as a victim keeps its entry, as it keeps its tag entry, until the fill pass that replaces it frees the entry. Its back-invalidation targets exactly the cores of its vector.
 * An Evict clears the core's bit in a good pool vector and frees the entry when the vector empties. A WriteBack that is not accepted does the same, and otherwise leaves the directory as it is.
 * A pool vector with an uncorrectable error is logged as ``ErrPoolFatal`` and counts as every core. A ReadShared adds nothing to it, an Evict clears nothing, and an upgrade is answered with DataUnique. The vector is never rewritten, so it is logged again at every use until its entry is freed. A vector with a single-bit error is corrected, logged as ``ErrPoolCorrected`` and written back.
 

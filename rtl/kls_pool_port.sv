@@ -37,7 +37,8 @@ module kls_pool_port #(
     input logic [ Cfg.cores-1:0] write_vector_i,
     input logic                  free_i,
     input logic [IndexWidth-1:0] free_index_i,
-    input logic                  victim_read_i
+    input logic                  victim_read_i,
+    input logic [IndexWidth-1:0] victim_index_i
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -80,7 +81,7 @@ module kls_pool_port #(
   // Give the read port to a victim at S4 before the lookup at S1
   assign s1_read = s1_valid_i && raw_hits != '0;
   assign read = victim_read_i || s1_read;
-  assign read_index = victim_read_i ? free_index_i : raw_index;
+  assign read_index = victim_read_i ? victim_index_i : raw_index;
 
   kls_pool #(
       .Cfg(Cfg)
@@ -151,8 +152,6 @@ module kls_pool_port #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_read_q |=> read_valid)
   else $error("kls_pool_port: vector of the S1 read missing at S3");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) victim_read_i |-> free_i)
-  else $error("kls_pool_port: victim vector read without freeing its entry");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       write_i && free_i |-> write_index_i != free_index_i)

@@ -454,10 +454,13 @@ module kls_tag_decide #(
     s4_d.pool_write = commit && !fill && (pool_write || (pool_fixed && pool_used && !pool_free));
     s4_d.pool_write_index = pool_draw ? take_index_i : pool_idx_t'(entry.dir);
     s4_d.pool_write_vector = pool_write ? pool_write_vector : pool_vector;
-    s4_d.pool_free = (commit && !fill && pool_free) || (commit_lookup && victim_pool);
-    s4_d.pool_free_index = pool_idx_t'(victim_pool ? victim_entry.dir : entry.dir);
-    s4_d.pool_free_part = victim_pool ? victim_entry.part : entry.part;
+    // A victim keeps its pool entry until the fill replaces it, as it keeps its tag entry
+    s4_d.pool_free = (commit && !fill && pool_free) ||
+        (commit && fill && entry.valid && entry.dir_mode == kls_pkg::DirPool);
+    s4_d.pool_free_index = pool_idx_t'(entry.dir);
+    s4_d.pool_free_part = entry.part;
     s4_d.victim_pool = commit_lookup && victim_pool;
+    s4_d.victim_pool_index = pool_idx_t'(victim_entry.dir);
     s4_d.pool_error = commit && pool_used && (pool_fixed || pool_bad);
     s4_d.pool_error_code = pool_bad ? kls_pkg::ErrPoolFatal : kls_pkg::ErrPoolCorrected;
     s4_d.pool_error_way = entry_way;

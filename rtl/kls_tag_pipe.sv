@@ -474,7 +474,8 @@ module kls_tag_pipe #(
       .write_vector_i      (s4_q.pool_write_vector),
       .free_i              (s4_q.valid && s4_q.pool_free),
       .free_index_i        (s4_q.pool_free_index),
-      .victim_read_i       (s4_q.valid && s4_q.victim_pool)
+      .victim_read_i       (s4_q.valid && s4_q.victim_pool),
+      .victim_index_i      (s4_q.victim_pool_index)
   );
 
   assign pool_take_o = pool_take;

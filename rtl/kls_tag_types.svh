@@ -89,6 +89,7 @@
     pool_idx_t pool_free_index; \
     part_t pool_free_part; \
     logic victim_pool; \
+    pool_idx_t victim_pool_index; \
     logic credit_clear; \
     logic credit_return; \
     logic pool_error; \
