@@ -8,6 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from env import MODIFIED, SHARED, Ack, CoreOp, DataResp, Env, Err, Rsp, SnpOp, line_in, slice_of  # noqa: E402
+from env.build import PARTITIONS  # noqa: E402
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -16,10 +17,16 @@ WB = CoreOp.WRITE_BACK
 EV = CoreOp.EVICT
 
 
-async def start(dut, seed, name, lines=4):
+async def start(dut, seed, name, lines=4, cluster_only=False):
     env = Env(dut, seed=seed, name=name)
     env.directed()
-    await env.bring_up()
+
+    # Keep shared lines under the cluster vector for the cases that test it
+    async def no_pool():
+        for part in range(PARTITIONS):
+            await env.regs.set_partition(part, pool_quota=0)
+
+    await env.bring_up(no_pool if cluster_only else None)
     chosen = [line_in(seed % 2, (seed * 37) % 1024, number) for number in range(lines)]
     env.prefill(chosen)
     return env, chosen
@@ -112,7 +119,7 @@ async def read_unique_miss(dut):
 @cocotb.test()
 async def read_unique_hit_cluster(dut):
     """ReadUnique of a shared line: every other possible holder is invalidated."""
-    env, (line, *_) = await start(dut, 7, "ru_cluster")
+    env, (line, *_) = await start(dut, 7, "ru_cluster", cluster_only=True)
     await env.run(0, RS, line)
     await env.run(4, RS, line)
     count = len(env.snoops(line))
@@ -158,7 +165,7 @@ async def clean_unique_owner(dut):
 @cocotb.test()
 async def clean_unique_shared(dut):
     """CleanUnique under a cluster vector: handled as ReadUnique, DataUnique."""
-    env, (line, *_) = await start(dut, 10, "cu_shared")
+    env, (line, *_) = await start(dut, 10, "cu_shared", cluster_only=True)
     await env.run(0, RS, line)
     await env.run(4, RS, line)
     count = len(env.snoops(line))
@@ -200,7 +207,7 @@ async def evict_owner(dut):
 @cocotb.test()
 async def evict_shared(dut):
     """Evict under a cluster vector: RspWbComp and the directory is unchanged."""
-    env, (line, *_) = await start(dut, 13, "evict_shared")
+    env, (line, *_) = await start(dut, 13, "evict_shared", cluster_only=True)
     await env.run(0, RS, line)
     await env.run(4, RS, line)
     txn = await env.run(4, EV, line)

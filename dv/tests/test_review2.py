@@ -8,7 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from env import MODIFIED, SHARED, Ack, CoreOp, DataResp, DirMode, Env, Err, Rsp, SnpOp, line_in  # noqa: E402
-from env.build import LINE_SHIFT  # noqa: E402
+from env.build import LINE_SHIFT, PARTITIONS  # noqa: E402
 from env.port import value  # noqa: E402
 from env.streams import prepare_shared  # noqa: E402
 
@@ -20,10 +20,16 @@ WB = CoreOp.WRITE_BACK
 SPLIT = [0, 0, 0, 0, 1, 1, 1, 1]
 
 
-async def start(dut, seed, name):
+async def start(dut, seed, name, cluster_only=False):
     env = Env(dut, seed=seed, name=name)
     env.directed()
-    await env.bring_up()
+
+    # Keep shared lines under the cluster vector for the cases that test it
+    async def no_pool():
+        for part in range(PARTITIONS):
+            await env.regs.set_partition(part, pool_quota=0)
+
+    await env.bring_up(no_pool if cluster_only else None)
     return env
 
 
@@ -184,7 +190,7 @@ async def stale_writeback_cluster(dut):
     dropped. Later reads must return core 1's data. The second round delays
     core 0's pulled data.
     """
-    env = await start(dut, 73, "stale_wb_cluster")
+    env = await start(dut, 73, "stale_wb_cluster", cluster_only=True)
     for round_index, delay in enumerate((None, (120, 160))):
         line = line_in(round_index, 870 + round_index, 0)
         env.prefill([line])
