@@ -34,7 +34,7 @@ First review
      - Two cores share a line under a cluster bit. One upgrades and writes, a third reads so the line falls back to the cluster bit, and the second core's queued CleanUnique gets a dataless completion although it lost its copy.
      - data corruption
      - An upgrade gets a completion only when the directory names the requester exactly. Otherwise it is answered DataUnique.
-     - ``test_review.upgrade_under_cluster_vector`` (the pool variants wait for the pool)
+     - ``test_review.upgrade_under_cluster_vector``; with the pool, ``test_pool.upgrade_race_quota_spent`` and ``test_pool.upgrade_race_quota_free``; an uncorrectable pool vector in the core unit test ``pool_errors``
    * - 5
      - Three writes to one line sleep behind the first and wake in the wrong order.
      - data corruption
