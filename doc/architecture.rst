@@ -188,7 +188,7 @@ Errors
 
 The fault model separates transient upsets in flops and arrays from permanent defects, and the deletion path follows the order detect, isolate, then reconfigure. Both are taken from the Ph.D. thesis on fault-tolerant system state synchronization and recovery (section 2.2.3 on single event effects, section 2.6.2 on repair of permanent faults and section 2.7 on recovery of the system state). Its FPGA reconfiguration and triplication schemes do not apply to this block. Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported. Uncorrectable data is returned poisoned and stays poisoned. An uncorrectable tag error is fatal for its entry.
 
-Seven units report errors: the tag and data checks of the pipeline, the write-data and ack checks of the trackers, the directory, the memory port and the ingress. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle each held report is written at the write pointer plus the number of held reports of lower sources, when that is below the free slots. The head leaves in every cycle, so its slot counts as free. The slot logic is therefore a prefix count of seven bits, a three-bit add and a seven-way select per slot, all from flops, so the path stays short against the 320 MHz cycle. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Note that the lower sources take the free slots first, so while the queue is full a unit that reports in every cycle (such as write data for no pull) keeps the reports of the higher sources out. They are counted as dropped.
+Eight units report errors: the tag and data checks of the pipeline, the write-data and ack checks of the trackers, the directory, the memory port, the ingress and the sharer pool. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle each held report is written at the write pointer plus the number of held reports of lower sources, when that is below the free slots. The head leaves in every cycle, so its slot counts as free. The slot logic is therefore a prefix count of eight bits, a four-bit add and an eight-way select per slot, all from flops, so the path stays short against the 320 MHz cycle. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Note that the lower sources take the free slots first, so while the queue is full a unit that reports in every cycle (such as write data for no pull) keeps the reports of the higher sources out. They are counted as dropped.
 
 Suspect table
 -------------

@@ -218,3 +218,38 @@ The pipeline was changed to meet the clock (registered occupancy-limit flags rea
      - specification gap
      - ``line_dirty`` is defined against the memory writes that the slice has already queued for the line.
      - interface specification, Event port; ``test_forwarding`` cases
+
+Review of the sharer pool
+-------------------------
+
+The sharer pool changed the directory, the admission path and the tag pipeline, so its wiring was reviewed in the same way. No fault in the pool's behaviour was found. The rows below are the gaps between the specification and the design that the review showed, each closed in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - An Evict frees the last pool entry of a partition at S3. A ReadShared admitted in the next cycle gets no credit, although the specification counted the freed entry from the cycle after the commit.
+     - specification gap
+     - The specification counts freed entries and returned credits from the second cycle after the commit, which keeps the credit arithmetic off S3.
+     - interface specification, Directory; no test yet checks the cycle
+   * - P2
+     - Software lowers a partition's pool quota to 0. A ReadShared admitted one or two cycles later still gets a credit and takes an entry, so the partition holds one entry more than its new quota.
+     - quota violation (transient)
+     - The specification states that a lowered quota stops new credits from the second cycle after the write, and that entries and credits already held stay until freed or returned.
+     - interface specification, Registers; ``test_pool.quota_lowered``, ``test_pool.quota_lowered_in_random_traffic``
+   * - P3
+     - A pool error and an ingress error are reported in the same cycle. The specification listed the queue order for seven sources and left the pool out.
+     - specification gap
+     - The pool is the eighth and last source of the error queue.
+     - interface specification, Errors
+   * - P4
+     - A tag entry under a pool pointer gets an uncorrectable error. Its pool entry is never freed and counts against the partition's quota until reset.
+     - specification gap
+     - Stated in the specification and the register map. Freeing the entry needs the deletion of the tag entry, which is not built yet.
+     - none yet

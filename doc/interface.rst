@@ -261,7 +261,7 @@ Each line in a slice has a directory state that is a superset of the private cac
 
 The sharer pool follows these rules:
 
-* A ReadShared holds a pool credit of its partition from admission while the partition holds fewer pool entries and credits together than its pool quota and the pool has a free entry that no other credit claims. A pool entry is taken when the pass that takes it commits. An entry that a pass frees, and a credit that a pass returns, count for new credits from the cycle after that pass commits. A credit therefore always finds an entry.
+* A ReadShared holds a pool credit of its partition from admission while the partition holds fewer pool entries and credits together than its pool quota and the pool has a free entry that no other credit claims. A pool entry is taken when the pass that takes it commits. An entry that a pass frees, and a credit that a pass returns, count for new credits from the second cycle after that pass commits. A credit therefore always finds an entry.
 * A line that becomes shared takes a pool entry if its request holds a credit and the line belongs to the request's partition, and otherwise takes the cluster vector. Pool entries are counted against the partition of their line, so no partition holds more entries than its quota. A ReadShared returns its unused credit at its lookup pass, unless that pass snoops an owner, in which case its completion pass uses the credit or returns it.
 * An upgrade is answered with RspComp when the requester's bit is set in a good pool vector. The entry is freed when the owner pointer is set, after every ack of that transaction has arrived. A ReadUnique frees the entry in the same way.
 * A snoop for a pool vector targets exactly the cores whose bits are set, except the requester. A line under a pool pointer that is chosen as a victim keeps its entry, as it keeps its tag entry, until the fill pass that replaces it frees the entry. Its back-invalidation targets exactly the cores of its vector.
@@ -425,9 +425,12 @@ Malformed input never hangs the slice: it is dropped and logged.
 Several units of a slice can report errors in the same cycle. The slice queues every report of a
 cycle, with its set and way, and sends the queued reports on the event port one per cycle, oldest
 first. Reports of the same cycle are queued in the order tag, data, write data, ack, directory,
-memory, ingress, so the reports of one unit keep their order. The queue holds eight reports. A
+memory, ingress, pool, so the reports of one unit keep their order. The queue holds eight reports. A
 report that arrives while it is full is dropped and counted in the slice's ``SLICE_ERR_DROPPED``
 register, which the register map document describes (section Slice status).
+
+A tag entry with an uncorrectable error is not used again until reset. If it held a pool pointer, that pool
+entry stays taken and counted in ``POOL_USED`` of the line's partition until reset.
 
 Line deletion
 ~~~~~~~~~~~~~
@@ -442,7 +445,7 @@ Line deletion is not yet built. A deletion of a set and way follows these rules,
 Registers
 ---------
 
-The register map is given in the register map document, and software sees it through the C header ``sw/include/kls_regs.h``. Configuration changes take effect immediately. Each operation reads the configuration once.
+The register map is given in the register map document, and software sees it through the C header ``sw/include/kls_regs.h``. Configuration changes take effect immediately. Each operation reads the configuration once. A lowered pool quota stops new pool credits from the second cycle after the register write. Pool entries and credits that the partition already holds stay until they are freed or returned, so until then the partition can hold more pool entries than its new quota, and a credit granted in those two cycles can still take an entry.
 
 Features not yet served
 -----------------------

@@ -546,7 +546,8 @@ written value, and it wins over an event counted in the same cycle.
 
 ``OCCUPANCY`` and ``POOL_USED`` are read from the slice as they stand. The occupancy of a
 partition counts lines from the allocation decision on, so lines still being filled are
-included.
+included. ``POOL_USED`` also counts a pool entry whose tag entry has an uncorrectable error,
+which stays taken until reset.
 
 Initialization
 --------------
