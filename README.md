@@ -33,16 +33,16 @@ Both builds target one 320 MHz clock in ASAP7. The build differences live in one
 
 Working now:
 
-- Ingress with per-partition virtual queues, reserved and capped entries, registered per-partition ready bits, tracker credits and weighted deficit round robin.
-- Six-stage tag pipeline with SECDED tags, four-cycle write bypass and resource sleeps; data array of four banks with SECDED per 64-bit word.
-- Inline directory with owner pointer, cluster vector and pointers into a shared sharer pool with per-partition quotas and credits, snoops with target vectors, ack collection, CompAck.
-- 48 trackers with same-line ordering by admission, line buffers, 16-entry writeback buffer with eviction and deletion reserves, 48-entry pending-write table, AXI4 master.
+- Ingress with per-partition virtual queues, reserved and capped entries, registered per-partition ready bits, tracker and pool credits, and weighted deficit round robin.
+- Six-stage tag pipeline with SECDED tags, four-cycle write bypass and resource sleeps, with the S3 decision reading flags and compares prepared in S2. Data array of four banks with SECDED per 64-bit word.
+- Hierarchical directory: owner pointer, cluster vector and pointers into a shared sharer pool (256 or 1,024 vectors per slice with SECDED) under per-partition quotas and credits, snoops with target vectors, ack collection and CompAck. Dirty snoop data is taken only from the core that the owner pointer names.
+- 48 trackers with same-line ordering by admission, line buffers, 16-entry writeback buffer with eviction and deletion reserves, 48-entry pending-write table and AXI4 master. A read that finds its line in a writeback entry takes the data from the entry.
 - Per-partition tree pseudo-LRU, victim choice over the way mask with occupancy bounds.
-- Initialization sweep, APB4 registers with per-partition configuration, error log, interrupt and counters.
+- Initialization sweep, APB4 registers with per-partition configuration, error log, interrupt and counters. The error reports of every unit pass through one queue per slice, which counts what it drops.
 
-Not yet built: I/O requests and stashing, line deletion and the suspect table (see Known issues).
+Not yet built: I/O requests and stashing, line deletion and the maintenance tracker. The suspect table is built and tested as a unit (`kls_suspect`) but not yet connected (see Known issues).
 
-The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models (`dv/env`, `dv/tests`), unit testbenches of every unit (`dv/unit`) run by `make test`, and a table of 30 deliberate test bugs (`dv/mutants`) run by `make mutants` in CI, of which 29 are caught and one is waived as equivalent.
+The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models for both builds (`dv/env`, `dv/tests`), unit testbenches (`dv/unit`) run by `make test`, and a table of deliberate test bugs (`dv/mutants`) run by `make mutants` in CI.
 
 ## Documents
 
@@ -80,29 +80,26 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | not measured (needs stashing) | |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −0.41 ps (4.66 M cells, with the sharer pool, see Known issues) | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −203 ps (4.75 M cells, see Known issues) | `make synth` |
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - I/O requests, stashing and the permission matrix are not built, so `io_req_ready_o` stays low. The isolation target needs stashing and is not measured.
-- The reference model does not predict pool pointers yet, so every top-level test in which a line becomes shared inside its partition stops at the first pool pointer, among them `top_model_pool_credit`.
-- A pool pointer in a tag entry with an uncorrectable error is lost with the entry, so its pool entry stays taken, and counted against its partition, until reset.
-- AckData from pool holders that answer the back-invalidation of a victim is taken, not dropped, as it is for cluster vectors (the issue behind `top_model_cases`). Acks to an upgrade or ReadUnique under a pool pointer have their data dropped.
-- Line deletion, the suspect table and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails.
+- Line deletion and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails. The suspect table (`kls_suspect`) passes its unit tests but is not connected to the slice.
 - The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
-- `top_reset_mid_traffic` fails: the reference model flags a no_alloc answer while another miss in flight had taken the last invalid way, which the specification allows. The model must learn that rule.
-- `top_random_backpressure` fails: the reference model expects a WriteBack to retire when its RspWbComp reaches the port, while the specification lets it retire when the response is queued. The model must follow the specification.
-- The full build misses 320 MHz before placement by 0.41 ps at the slow corner (`make synth`, one run with the sharer pool). The failing path runs from the core request port through the ingress accounting into the registered ready bits (`core_ready_q`). The next four reported endpoints are other bits of the same ready flags and meet with 27 ps or more.
+- The full build misses 320 MHz before placement by 203 ps at the slow corner (`make synth` on this tree, 4.75 M cells). The five worst paths run from the tracker state through the pass picker of `kls_tracker_order` into its registered issue record, ahead of S0. The S3 decision is no longer among them. Earlier runs of this round missed by 117 ps with the pipeline change alone (worst paths from the core request port into the ingress ready bits) and by 0.4 ps with the sharer pool but before writeback forwarding and the error queue were added. The earlier figure before the pipeline change was −280 ps.
 - Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
 - No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
 - A correctable data error is corrected on every read, but the corrected data is not written back, and an uncorrectable data read does not set the tag's poison bits. The data array's check bits keep such a line poisoned.
-- An uncorrectable tag entry stays in the array, is reported on every pass over its set and still counts in its partition's occupancy.
-- Error reports beyond the core's four-entry error queue are dropped without a count, and error reports from several units in the same cycle keep only one on the event port. The slice asserts that the second case does not happen, and it has not fired in the tests.
-- The protocol models' list of rules (see the protocol model notes) is not yet folded into the specification. One rule differs: the models hold a way in use from the admission of a request to its line, while the design and the specification hold it from the request's lookup pass.
+- An uncorrectable tag entry stays in the array, is reported on every pass over its set and still counts in its partition's occupancy. A pool pointer in such an entry is lost with it, so its pool entry stays taken, and counted against its partition, until reset.
+- Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
+- Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
+- When the error queue is full, lower-numbered sources get the free slots first, so under a flood of errors the dropped reports fall on the ingress, the memory port and the directory. The drop count is exact.
+- The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
-- The ports of `kls_ingress` and `kls_regs` are declared in the module body, and the core takes the partition configuration and the admission record as plain vectors, because the slice types come from a macro that cannot be used in an ANSI port list.
-- `kls_ingress`, `kls_regs` and `kls_tag_pipe` are at or past the guideline of about 600 lines of logic per file.
+- `kls_tag_pipe` and `kls_tag_decide` are past the guideline of about 600 lines of logic per file after the sharer pool was added.
+- The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
 - The `coverage`, `formal` and `pnr` targets are not written yet.
-- `make test` takes about 10 minutes on 8 cores, mostly Verilator builds and the random top-level tests, so on a 2-core machine it will take well over the 10-minute aim.
+- `make test` took 16 minutes on a shared eight-core machine, over the ten-minute aim, mostly for the random and review tests and the Verilator builds.
