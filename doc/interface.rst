@@ -164,7 +164,8 @@ Snoop           Required action of a targeted core
 SnpInvalidate   drop the line; ack with data (AckData) if the copy was modified, else AckNoData
 SnpShared       keep at most a clean shared copy; ack with data if the copy was modified, else
                 AckNoData
-StashHint       a prefetch hint for a stash target (not yet sent, see Features not yet served)
+StashHint       none required; the slice has placed a stashed line for this core, which may
+                now read it. The core acks with AckNoData
 ==============  ================================================================================
 
 A core with a WriteBack of the line outstanding (pull not yet answered) still holds the modified data. It answers the snoop with AckData and drops the line, and later answers the pull with the same data, which the slice then drops. A second snoop of that line before the pull finds the line gone and is answered with AckNoData. A core that has answered the pull no longer holds the line, even while its RspWbComp is still on the way.
@@ -189,7 +190,45 @@ The channel has no ready. The slice reserves the state for every ack before it s
 I/O channels
 ~~~~~~~~~~~~
 
-The I/O request payload has the fields ``txn_id`` (8), ``target_core`` (5/3), ``target_core_valid`` (1), ``target_part`` (4/2), ``source_part`` (4/2), ``addr`` (48) and ``opcode`` (2: 0 IoWrite, 1 IoRead). The ready has one bit per source partition. The I/O write data payload has ``last``, ``poison``, ``data`` (256), ``beat`` (2) and ``tracker`` (6). The I/O response payload has ``last``, ``poison``, ``data`` (256), ``beat`` (2), ``tracker`` (6), ``txn_id`` (8) and ``rsp`` (2: 0 IoRspPull, 1 IoRspComp, 2 IoRspData). The I/O path is not yet served, so ``io_req_ready_o`` stays low and the I/O outputs stay idle.
+The I/O channels serve the chip's channel subsystem, which writes whole lines into memory or into a partition's ways (a stash) and reads lines, on behalf of any partition.
+
+==================  ==================  ==================================================
+I/O request field   Width (full/small)  Meaning
+==================  ==================  ==================================================
+txn_id              8                   transaction id, returned in the responses
+target_core         5 / 3               core to send a StashHint to
+target_core_valid   1                   send a StashHint after a stash
+target_part         4 / 2               partition whose ways a write should stash into
+source_part         4 / 2               partition on whose behalf the request is made
+addr                48                  byte address; bits [6:0] are ignored
+opcode              2                   0 IoWrite, 1 IoRead; 2 and 3 are errors
+==================  ==================  ==================================================
+
+The ready has one bit per source partition, and the request uses the source partition's request buffer entries, trackers and weight (see Ingress limits and arbitration). The field widths cover exactly the partitions and cores of each build, so no request names a partition or core out of range. A request with opcode 2 or 3 is accepted, dropped and logged as ``ErrBadOpcode``.
+
+=================  ======  ===========================================================
+I/O write data     Width   Meaning
+=================  ======  ===========================================================
+last               1       set on beat 3
+poison             1       the beat is poisoned
+data               256     the beat
+beat               2       position of the beat in the line, 0 to 3
+tracker            6       the tracker id from the IoRspPull that this data answers
+=================  ======  ===========================================================
+
+=================  ==================  ============================================
+I/O response       Width (full/small)  Meaning
+=================  ==================  ============================================
+last               1                   set on beat 3 of IoRspData, else clear
+poison             1                   the beat is poisoned (IoRspData)
+data               256                 the beat (IoRspData), else zero
+beat               2                   position of the beat (IoRspData), else zero
+tracker            6                   tracker of the request
+txn_id             8                   transaction id of the request
+rsp                2                   0 IoRspPull, 1 IoRspComp, 2 IoRspData
+=================  ==================  ============================================
+
+An IoWrite is answered with IoRspPull. The sender then sends the four beats of the line in the order 0 to 3 with the pulled tracker id, and the beats of different writes may interleave. The slice answers IoRspComp when the write has taken effect, that is when the line is in place in the slice or queued for memory (see I/O requests and stashing). An IoRead is answered with four IoRspData beats, 0 to 3, on consecutive transfers of the response channel. I/O requests send no CompAck. I/O write data for a tracker that has no I/O write waiting for data is dropped and logged as ``ErrBadWriteData``.
 
 Memory port
 ~~~~~~~~~~~
@@ -213,7 +252,8 @@ Field             Width (full/small)  Meaning
 ================  ==================  ===============================================================
 err               4                   error code (0 none, see Errors)
 err_set, err_way  10, 4 / 10, 3       location of the error
-kind              3                   0 none, 1 EvCommit, 2 EvDeleted, 3 EvError, 4 EvInitDone
+kind              3                   0 none, 1 EvCommit, 2 EvDeleted, 3 EvError, 4 EvInitDone,
+                                      5 EvNoAlloc
 hit               1                   the operation found its line in the slice
 alloc             1                   the operation allocated this way to a new line
 opcode            4                   request opcode inside the slice (see below)
@@ -232,12 +272,12 @@ dir               10 / 8              owner core, cluster vector or pool index
 
 The request opcodes inside a slice are 0 ReadShared, 1 ReadUnique, 2 CleanUnique, 3 WriteBack, 4 Evict, 5 IoWrite, 6 IoRead and 7 Delete.
 
-An EvCommit is reported in the cycle after the tag entry is written, and no later than the cycle in which a response that depends on it is transferred at the port. An EvDeleted names the deleted entry in ``set`` and ``way``. An error is reported in the ``err`` fields of the same record and may come with or without a tag change. An AXI read error is reported at least once per failed burst. After reset, the first events are the initialization sweep, which writes no EvCommit, and then one EvInitDone.
+An EvCommit is reported in the cycle after the tag entry is written, and no later than the cycle in which a response that depends on it is transferred at the port. An EvDeleted names the deleted entry in ``set`` and ``way``, and the entry is invalid after it. An EvNoAlloc reports a request that was served without a slice copy and changes no tag entry: a core read answered with ``no_alloc``, or an I/O write that went to memory. It carries ``opcode``, ``req_part``, ``tracker``, ``set`` and ``line_addr``, and ``line_part`` names the partition charged (the requester's partition for a core read, the target partition for an I/O write). An error is reported in the ``err`` fields of the same record and may come with or without a tag change. An AXI read error is reported at least once per failed burst. After reset, the first events are the initialization sweep, which writes no EvCommit, and then one EvInitDone.
 
 Transactions
 ------------
 
-Every request takes a tracker at admission and holds it until it retires. A request from a core is answered as follows.
+Every request takes a tracker at admission and holds it until it retires. A request is answered as follows.
 
 =============  ===========================================================================================
 Request        Messages
@@ -247,6 +287,9 @@ ReadUnique     data response (DataUnique), then CompAck (CompAckData when no_all
 CleanUnique    RspComp or a DataUnique data response, then CompAck (CompAckData when no_alloc is set)
 WriteBack      RspPull, write data from the core, then RspWbComp
 Evict          RspWbComp
+IoWrite        IoRspPull, four beats of write data from the sender, then IoRspComp (and a StashHint to
+               ``target_core`` after a stash when ``target_core_valid`` is set)
+IoRead         four IoRspData beats
 =============  ===========================================================================================
 
 Directory
@@ -318,7 +361,43 @@ Allocation
 
 A line is allocated in a way of the requesting partition's way mask that is not deleted and whose line is not in use by another request. If the partition is at its maximum occupancy, only its own valid lines may be replaced. Otherwise invalid ways are taken first, then any line except lines of other partitions at or below their minimum occupancy. The partition's own pseudo-LRU tree picks among the remaining ways. A replaced line that private caches hold is first invalidated in them with SnpInvalidate, and a dirty replaced line is written to memory. Occupancy is counted per partition and slice from the allocation decision, so no partition exceeds its maximum.
 
-A way that another request is using is never chosen: a way whose line a request found at its lookup pass, from that pass until the request retires, and a way that a miss has chosen for its new line, until the miss retires. Note that such a way can still show as invalid on the event port while its miss waits for memory. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc``. A miss at the maximum with no own line inside the mask, but own lines elsewhere in the set (after a way-mask change), is meant to evict one of those lines in the background so that the partition moves into its new ways. That eviction is not yet built (see Features not yet served).
+A way that another request is using is never chosen: a way whose line a request found at its lookup pass, from that pass until the request retires, and a way that a miss has chosen for its new line, until the miss retires. Note that such a way can still show as invalid on the event port while its miss waits for memory. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc`` and reports an EvNoAlloc.
+
+A miss of a partition at its maximum that finds no own valid line inside its way mask, but own lines elsewhere in the set (after a way-mask change), is served with ``no_alloc``, and the slice evicts one of those lines in the background: the lowest-numbered way that holds a valid line of the partition outside its mask and that no request is using. The eviction invalidates the private holders, writes dirty data to memory and invalidates the entry (an EvCommit with ``line_valid`` clear), so the partition can allocate again. It runs on the maintenance tracker, and when that tracker is busy no eviction is started and a later miss tries again.
+
+The no-allocate unique reads of one partition hold at most four writeback entries of a slice at a time (for their CompAckData). A further one waits for an entry without any message at the ports.
+
+I/O requests and stashing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An I/O request takes effect on its line in admission order with core requests, as every request does (see Ordering).
+
+An IoRead returns the current data of the line without allocating it and changes no directory state. If the owner pointer names a core, the slice first sends SnpShared to it, keeps any dirty ack data in the slice (the line becomes dirty, and the EvCommit of a completion pass shows it) and returns that data. The owner pointer stays, because the owner still holds the only private copy. A line that is not in the slice is read from a writeback entry that holds it, or else from memory. Poisoned beats are returned with their poison bit set.
+
+An IoWrite carries a whole line. Its data is pulled at admission, and the write is decided when all four beats have arrived. Partition *s* may stash into partition *t* when bit *t* of ``PART_STASH_PERMIT`` of *s* is set. The stash quota ``PART_QUOTAS.STASH`` of *t* is the most lines of *t* with the stash bit that one set may hold. The outcome of an IoWrite with source *s* and target *t* is:
+
+=============================================  ==============================================================
+Case                                           Outcome
+=============================================  ==============================================================
+permitted, the line is in the slice, in a way  updated in place: every private holder is invalidated with
+of *t*'s mask, owned by *t*, and the set       SnpInvalidate, then the entry takes the new data, dirty and
+holds fewer than the quota of other stashed    stashed, with directory state none
+lines of *t*
+permitted, the line is not in the slice        allocated in *t*'s ways under *t*'s allocation rules, if the
+                                               set holds fewer stashed lines of *t* than the quota and a way
+                                               is left; the new entry is valid, dirty and stashed, owned by
+                                               *t*, with directory state none
+not permitted, or no way left, or over quota   memory write: the line is written to memory through a
+                                               writeback entry, and it reports an EvNoAlloc
+=============================================  ==============================================================
+
+A permitted IoWrite that finds its line in the slice where it may not update it in place, and every IoWrite that is not permitted and finds its line in the slice, first drops that copy: the private holders are invalidated with SnpInvalidate and the entry is invalidated, which an EvCommit with ``line_valid`` clear reports and which releases the line's occupancy. The write is then handled as if the line had not been in the slice. Dirty ack data of those snoops is dropped, because the I/O write replaces the whole line. The stash count of a set comes from the stash bits of its valid lines owned by *t*, and a stash never allocates more than the quota.
+
+A stash allocates like a core miss of *t*: a way of *t*'s mask that is not deleted and not in use, under *t*'s occupancy limits, picked by *t*'s pseudo-LRU tree, with the replaced line back-invalidated and written to memory if dirty. The data comes from the pulled beats, so no memory read is made. The fill pass reports the new entry in an EvCommit. Poisoned beats stay poisoned in the slice and in memory (WUSER).
+
+When ``target_core_valid`` is set and the line was stashed (in place or by allocation), the slice sends a StashHint for the line to ``target_core`` after the EvCommit of the stashed entry. The order of that StashHint and the IoRspComp is free. A core read of a stashed line (ReadShared, ReadUnique, or CleanUnique served as a read) clears the stash bit in its commit. An IoRead leaves the bit as it is.
+
+A memory write of an IoWrite takes a writeback entry outside the reserves for evictions and deletions. Later reads of the line find the new data in the writeback entry or, after the memory write, in memory.
 
 Ordering
 ~~~~~~~~
@@ -398,7 +477,9 @@ A request that arrives in the first cycle after the ports open is accepted. Rese
 Errors
 ------
 
-Tags, data and directory entries carry SECDED codes. A correctable error is corrected on the fly, reported, and the corrected tag entry is written back. An uncorrectable data error returns the affected beats with their poison bits set, and the line stays poisoned in the slice and in any later memory write (WUSER). An uncorrectable tag error is fatal for that entry: it is reported and the entry is not used. Every error is reported on the event port and in the slice's error log, and can raise the interrupt.
+Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported, and the corrected entry is written back. A corrected data word is written back to the array before the tracker of the read that found it retires, so a later request to the line does not find the same error again. An uncorrectable data error returns the affected beats with their poison bits set and sets those poison bits in the line's tag entry, so the line stays poisoned in the slice, in every later response and in any later memory write (WUSER). A later write of the whole line (a WriteBack, the dirty data of a snoop ack, a stash) replaces the poison bits with those of the new data. An AXI read error poisons the beats that it affects in the same way. Every error is reported on the event port and in the slice's error log, and can raise the interrupt.
+
+An uncorrectable tag entry is reported as ``ErrTagFatal`` and deleted at once, without writeback and without back-invalidation, because its address and directory state are lost (an EvDeleted names it). Its line stays counted in the occupancy of the partition that the entry showed before the error could not be trusted, so the count is not lowered, and a pool pointer in it is lost with its pool entry, as below. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
 
 ==================  =====  ===============================================
 Error               Code   Cause
@@ -432,26 +513,29 @@ register, which the register map document describes (section Slice status).
 A tag entry with an uncorrectable error is not used again until reset. If it held a pool pointer, that pool
 entry stays taken and counted in ``POOL_USED`` of the line's partition until reset.
 
+Suspect table
+~~~~~~~~~~~~~
+
+Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull``. The entries are readable through the registers.
+
 Line deletion
 ~~~~~~~~~~~~~
 
-Line deletion is not yet built. A deletion of a set and way follows these rules, which the protocol models check:
+An entry is deleted by a register command or by the suspect table, and restored only by a register command. A deleted entry is never allocated, by a core miss, a stash or a fill. Deletions run one at a time on the slice's maintenance tracker, in the order in which they were requested. A deletion of a set and way follows these rules, which the protocol models check:
 
 #. The deletion-map bit is set first, so from then on no allocation picks the entry.
 #. The deletion then waits until no request holds the way and no request to the entry's line is active. A request that finds its line in the entry after that waits until the deletion is done, and then misses.
 #. The private holders are invalidated with SnpInvalidate, dirty or owned data is written to memory through the writeback entry kept for deletions, and the tag entry is invalidated. An EvDeleted names the set and way.
 #. A fill that was already under way when the bit was set completes and is then flushed by the deletion.
 
+A deletion of an entry that is already deleted or invalid sets the bit, reports EvDeleted and completes. A restore clears the bit, and the entry, which is invalid, can be allocated from the next request on. A deletion or restore command for a set whose map row is uncorrectable writes the row with every other way deleted.
+
 Registers
 ---------
 
-The register map is given in the register map document, and software sees it through the C header ``sw/include/kls_regs.h``. Configuration changes take effect immediately. Each operation reads the configuration once. A lowered pool quota stops new pool credits from the second cycle after the register write. Pool entries and credits that the partition already holds stay until they are freed or returned, so until then the partition can hold more pool entries than its new quota, and a credit granted in those two cycles can still take an entry.
+The register map is given in the register map document, and software sees it through the C header ``sw/include/kls_regs.h``. Configuration changes take effect immediately. Each operation reads the configuration once. A lowered pool quota stops new pool credits from the second cycle after the register write. Pool entries and credits that the partition already holds stay until they are freed or returned, so until then the partition can hold more pool entries than its new quota, and a credit granted in those two cycles can still take an entry. A lowered stash quota or a cleared permission bit applies to I/O writes decided after the write, and stashed lines already in the set stay.
 
 Features not yet served
 -----------------------
 
-The following are part of the block but not yet built. Their ports already have their final shape.
-
-* I/O requests, stashing and the permission matrix: ``io_req_ready_o`` stays low.
-* Line deletion from registers and from the suspect table: a deletion command is accepted and answered as not served.
-* The background eviction of a partition's own lines outside its way mask when it is at its maximum.
+Every feature of the block is built.

@@ -199,7 +199,8 @@ Global registers
      - ``OP``
      - RW
      - 0
-     - Operation: 0 delete the entry, 1 read the tag entry, 2 read the deletion-map row.
+     - Operation: 0 delete the entry, 1 read the tag entry, 2 read the deletion-map row of
+       the set, 3 restore the entry.
    * -
      -
      - 30:28
@@ -411,6 +412,42 @@ Each slice has the block below.
      - RO
      - 0
      - Responses waiting, 0 to 4.
+   * - ``0x01C``
+     - ``SLICE_SUSPECT_OVERFLOW``
+     - 15:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Correctable errors that found the suspect table full and were dropped, since reset.
+       Stops at ``0xFFFF``.
+   * - ``0x040 + 4*i``
+     - ``SLICE_SUSPECT``
+     - 9:0
+     - ``SET``
+     - RO
+     - 0
+     - Set of suspect table entry *i* (0 to 15).
+   * -
+     -
+     - 19:16
+     - ``WAY``
+     - RO
+     - 0
+     - Way of the entry.
+   * -
+     -
+     - 25:24
+     - ``COUNT``
+     - RO
+     - 0
+     - Correctable errors counted on the entry in its window, 1 or 2.
+   * -
+     -
+     - 31
+     - ``VALID``
+     - RO
+     - 0
+     - The entry is live.
 
 The counters of partition *p* in the slice follow at ``0x100 + 0x20*p``.
 
@@ -460,6 +497,13 @@ The counters of partition *p* in the slice follow at ``0x100 + 0x20*p``.
      - RW
      - 0
      - I/O writes that left a stashed line owned by the partition.
+   * - ``0x14``
+     - ``STASH_MEMORY``
+     - 31:0
+     - ``COUNT``
+     - RW
+     - 0
+     - I/O writes that named the partition as their target and went to memory.
 
 Error log and interrupt
 -----------------------
@@ -523,8 +567,8 @@ same cycle, one on each request port, count once.
 Counters
 --------
 
-Each slice counts the commit events on its event port. A commit event (kind ``EvCommit``) is
-counted as follows.
+Each slice counts the commit and no-allocate events on its event port (kinds ``EvCommit`` and
+``EvNoAlloc``) as follows.
 
 .. list-table::
    :header-rows: 1
@@ -535,13 +579,17 @@ counted as follows.
      - ``HITS`` of ``req_part``
    * - ``opcode`` is ReadShared, ReadUnique or CleanUnique, ``hit`` is clear and ``alloc`` is set
      - ``MISSES`` of ``req_part``
-   * - ``opcode`` is an I/O write and the new tag entry is valid and stashed
+   * - ``EvNoAlloc`` with ``opcode`` ReadShared, ReadUnique or CleanUnique
+     - ``MISSES`` of ``req_part``
+   * - ``opcode`` is an I/O write, ``alloc`` is clear, and the new tag entry is valid and stashed
      - ``STASHES`` of the entry's partition (``line_part``)
+   * - ``EvNoAlloc`` with ``opcode`` IoWrite
+     - ``STASH_MEMORY`` of ``line_part``
 
 Every other event, and every event of another kind, leaves the counters alone. A slice sets
-``alloc`` only in the commit that allocates a way for a read, and not in its fill pass, so a miss
-is counted once. A read that misses and is served without allocation writes no tag entry and
-is therefore not counted. The counters wrap at 2\ :sup:`32`. A write loads a counter with the
+``alloc`` only in the commit that allocates a way, and not in the fill pass, so a miss is
+counted once. A read that misses and is served without allocation reports an ``EvNoAlloc`` and
+is counted as a miss. The counters wrap at 2\ :sup:`32`. A write loads a counter with the
 written value, and it wins over an event counted in the same cycle.
 
 ``OCCUPANCY`` and ``POOL_USED`` are read from the slice as they stand. The occupancy of a
@@ -587,10 +635,41 @@ to remove it.
    * - Bits
      - Response field
    * - 63
-     - ``NOT_SERVED``: the slice did not run the command.
-   * - 25:0
-     - With ``NOT_SERVED`` set, the command in the layout of ``MAINT_CMD`` (set, way, op).
+     - ``NOT_SERVED``: the slice did not run the command. Bits 25:0 then hold the command in the
+       layout of ``MAINT_CMD`` (set, way, op).
+   * - 62
+     - ``DONE``: the command ran. The other bits depend on the operation, as below.
 
-Note that this version of the slice serves no maintenance operation yet. Deletion, the tag
-entry read and the deletion-map read are not built, and every command is answered with
-``NOT_SERVED`` set after the initialization sweep.
+A deletion or restore answers with ``DONE`` and the command in bits 25:0 when the entry is
+deleted (after its EvDeleted) or restored. A tag entry read answers with the entry as it is in
+the array, corrected where it can be:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Tag read field
+   * - 0
+     - ``VALID``
+   * - 1
+     - ``DIRTY``
+   * - 2
+     - ``STASH``
+   * - 6:3
+     - ``POISON``, one bit per beat
+   * - 10:7
+     - ``PART``
+   * - 12:11
+     - ``DIR_MODE``
+   * - 22:13
+     - ``DIR``
+   * - 53:23
+     - ``TAG`` (address bits 47:17)
+   * - 54
+     - ``UNCORRECTABLE``: the entry has an uncorrectable error and the other fields are not valid
+   * - 55
+     - ``DELETED``: the entry's deletion-map bit
+
+A deletion-map row read answers with one bit per way in bits 15:0 (bit *w* set when way *w* is
+deleted) and, in bit 16, ``UNCORRECTABLE`` when the row has an uncorrectable error, in which
+case every way counts as deleted.

@@ -133,7 +133,8 @@ package kls_pkg;
     EvCommit   = 3'd1,
     EvDeleted  = 3'd2,
     EvError    = 3'd3,
-    EvInitDone = 3'd4
+    EvInitDone = 3'd4,
+    EvNoAlloc  = 3'd5
   } event_e;
 
   // Error codes of the error log and of error events
@@ -195,7 +196,8 @@ package kls_pkg;
   typedef enum logic [1:0] {
     MaintDelete  = 2'd0,
     MaintReadTag = 2'd1,
-    MaintReadMap = 2'd2
+    MaintReadMap = 2'd2,
+    MaintRestore = 2'd3
   } maint_op_e;
 
   typedef struct packed {

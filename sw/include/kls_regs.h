@@ -63,6 +63,7 @@
 #define KLS_MAINT_OP_DELETE             0u
 #define KLS_MAINT_OP_READ_TAG           1u
 #define KLS_MAINT_OP_READ_MAP           2u
+#define KLS_MAINT_OP_RESTORE            3u
 
 /* Command word for MAINT_CMD, with GO set */
 #define KLS_MAINT_CMD_WORD(slice, op, set, way) \
@@ -132,11 +133,39 @@
 #define KLS_SLICE_MAINT_RSP_LO(slice)   (KLS_SLICE_BASE(slice) + 0x010u)
 #define KLS_SLICE_MAINT_RSP_HI(slice)   (KLS_SLICE_BASE(slice) + 0x014u)
 #define KLS_MAINT_RSP_HI_NOT_SERVED     0x80000000u
+#define KLS_MAINT_RSP_HI_DONE           0x40000000u
+
+/* Tag read response fields, in the 64-bit response */
+#define KLS_MAINT_TAG_VALID_BIT         0
+#define KLS_MAINT_TAG_DIRTY_BIT         1
+#define KLS_MAINT_TAG_STASH_BIT         2
+#define KLS_MAINT_TAG_POISON_SHIFT      3
+#define KLS_MAINT_TAG_PART_SHIFT        7
+#define KLS_MAINT_TAG_DIR_MODE_SHIFT    11
+#define KLS_MAINT_TAG_DIR_SHIFT         13
+#define KLS_MAINT_TAG_TAG_SHIFT         23
+#define KLS_MAINT_TAG_UNCORRECTABLE_BIT 54
+#define KLS_MAINT_TAG_DELETED_BIT       55
+
+/* Deletion-map row read response fields */
+#define KLS_MAINT_MAP_WAYS_MASK         0x0000FFFFu
+#define KLS_MAINT_MAP_UNCORRECTABLE_BIT 16
 
 #define KLS_SLICE_MAINT_STATUS(slice)   (KLS_SLICE_BASE(slice) + 0x018u)
 #define KLS_SLICE_MAINT_STATUS_VALID    0x00000001u
 #define KLS_SLICE_MAINT_STATUS_COUNT_SHIFT 4
 #define KLS_SLICE_MAINT_STATUS_COUNT_MASK 0x00000070u
+
+/* Suspect table */
+#define KLS_SLICE_SUSPECT_OVERFLOW(slice) (KLS_SLICE_BASE(slice) + 0x01Cu)
+#define KLS_SLICE_SUSPECT_OVERFLOW_MASK 0x0000FFFFu
+#define KLS_SLICE_SUSPECT(slice, index) (KLS_SLICE_BASE(slice) + 0x040u + 4u * (unsigned)(index))
+#define KLS_SLICE_SUSPECT_SET_MASK      0x000003FFu
+#define KLS_SLICE_SUSPECT_WAY_SHIFT     16
+#define KLS_SLICE_SUSPECT_WAY_MASK      0x000F0000u
+#define KLS_SLICE_SUSPECT_COUNT_SHIFT   24
+#define KLS_SLICE_SUSPECT_COUNT_MASK    0x03000000u
+#define KLS_SLICE_SUSPECT_VALID         0x80000000u
 
 /* Counter blocks of one partition in one slice */
 #define KLS_SLICE_PART_BASE(slice, part) \
@@ -149,6 +178,7 @@
 #define KLS_SLICE_HITS(slice, part)     (KLS_SLICE_PART_BASE(slice, part) + 0x08u)
 #define KLS_SLICE_MISSES(slice, part)   (KLS_SLICE_PART_BASE(slice, part) + 0x0Cu)
 #define KLS_SLICE_STASHES(slice, part)  (KLS_SLICE_PART_BASE(slice, part) + 0x10u)
+#define KLS_SLICE_STASH_MEMORY(slice, part) (KLS_SLICE_PART_BASE(slice, part) + 0x14u)
 
 /* Error codes of SLICE_ERR */
 #define KLS_ERR_NONE                    0u
