@@ -387,7 +387,7 @@ class SlicePort:
                 self.env.check(event.set == event.line_addr & 0x3FF,
                                f"slice {self.index}: EvCommit set {event.set} for line {event.line_addr:#x}")
             self.env.touched.add(event.line_addr)
-        elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED):
+        elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED, EventKind.NO_ALLOC):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
 
     # Handlers of transfers

@@ -152,6 +152,7 @@ class Registers:
             self.env.check(False, "MAINT_CMD.GO stayed set")
             self.env.raise_errors()
         await self.write(cmd, self.addr("KLS_MAINT_CMD_WORD", slice_index, op, set_index, way))
+        self.env.model.call("maint_command", slice_index, op, set_index, way)
 
     async def collect_maintenance(self, slice_index):
         """Wait for the oldest maintenance response of a slice, read it and remove it."""
@@ -166,7 +167,9 @@ class Registers:
         low = await self.read(self.addr("KLS_SLICE_MAINT_RSP_LO", slice_index))
         high = await self.read(self.addr("KLS_SLICE_MAINT_RSP_HI", slice_index))
         await self.write(status_addr, valid)
-        return (high << 32) | low
+        response = (high << 32) | low
+        self.env.model.call("maint_response", slice_index, response)
+        return response
 
     def served(self, response):
         return not (response >> 32) & self.addr("KLS_MAINT_RSP_HI_NOT_SERVED")

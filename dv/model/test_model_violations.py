@@ -162,6 +162,7 @@ def test_allocation_into_configured_deletion():
 
 def test_allocation_into_reported_deletion():
     bench = started()
+    bench.model.maint_command(0, 0, LINE & 0x3FF, 6)
     bench.deleted(LINE & 0x3FF, 6)
     bench.req(0, 1, CoreOp.READ_SHARED, LINE)
     flagged("deleted", bench.commit, LINE, 6, tracker=1, mode=DirMode.OWNER, payload=0,

@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 from .build import (BEATS_PER_LINE, Ack, CoreOp, CoreRsp, DataResp, DirMode, Err, EventKind,
                     SnpOp, build_by_name, line_from_beats, line_of)
 from .golden import GoldenMemory, same_line
+from .maintenance import Maintenance
 from .payload import decode, fields
 
 READS = (CoreOp.READ_SHARED, CoreOp.READ_UNIQUE, CoreOp.CLEAN_UNIQUE)
@@ -297,6 +298,7 @@ class CacheModel:
         self.seen_errors = Counter()
         self.axi_read_error_bursts = 0
         self.axi_read_error_beats = 0
+        self.maint = Maintenance(self.build, self._check)
 
     # Violation reporting
 
@@ -425,6 +427,29 @@ class CacheModel:
     def open_requests(self, slice_index=None):
         indices = range(self.build.slices) if slice_index is None else [slice_index]
         return [request for index in indices for request in self.slices[index].requests.values()]
+
+    # Maintenance commands and counters
+
+    @_checked
+    def maint_command(self, slice_index, op, set_index, way):
+        """A maintenance command that MAINT_CMD accepted for a slice."""
+        self.maint.command(self, slice_index, op, set_index, way)
+
+    @_checked
+    def maint_response(self, slice_index, word):
+        """The oldest maintenance response of a slice, read and removed."""
+        return self.maint.response(self, slice_index, word)
+
+    def maint_refuses(self, slice_index):
+        """True when a MAINT_CMD write with GO for the slice must end with PSLVERR."""
+        return self.maint.refuses(slice_index)
+
+    def counter(self, slice_index, part, name):
+        """HITS, MISSES, STASHES or STASH_MEMORY as the events count them."""
+        return self.maint.counter(slice_index, part, name)
+
+    def counter_written(self, slice_index, part, name, value):
+        self.maint.counter_written(slice_index, part, name, value)
 
     # Golden store
 
@@ -656,6 +681,8 @@ class CacheModel:
         self._check_not_snooped(slice_index, request)
         if not no_alloc:
             self._join_pool(slice_index, line, request.core)
+        else:
+            self.maint.no_alloc_response(slice_index, request, data["tracker"])
         golden_data, golden_poison = self.golden.current(line)
         self._check("golden", same_line(data["data"], data["poison"], golden_data, golden_poison),
                     slice_index, line,
@@ -979,7 +1006,7 @@ class CacheModel:
         event = self._payload("event", payload)
         state = self.slices[slice_index]
         kind = event["kind"]
-        self._check("payload", kind <= EventKind.INIT_DONE, slice_index, None,
+        self._check("payload", kind <= EventKind.NO_ALLOC, slice_index, None,
                     f"unknown event kind {kind}")
         if event["err"]:
             self._error_event(slice_index, event["err"])
@@ -987,6 +1014,7 @@ class CacheModel:
                 self._pool_fatal(slice_index, event["err_set"], event["err_way"])
         elif kind == EventKind.ERROR:
             self._flag("payload", slice_index, None, "EvError with error code 0")
+        self.maint.event(self, slice_index, event)
         if kind == EventKind.INIT_DONE:
             self._check("reset", not state.init_done, slice_index, None,
                         "second EvInitDone without a reset")
@@ -1001,8 +1029,24 @@ class CacheModel:
             state.deleted.add(place)
             old = state.entries.get(place)
             if old is not None and old.valid:
-                self._remove(slice_index, place, old, event["tracker"])
-                del state.entries[place]
+                self._delete(slice_index, place, old, event["tracker"])
+
+    def _delete(self, slice_index, place, old, tracker):
+        """Take a deleted entry out of the shadow.
+
+        An uncorrectable tag entry keeps its occupancy and its pool entry until reset,
+        and its holders are not invalidated, so it leaves no record to check.
+        """
+        state = self.slices[slice_index]
+        del state.entries[place]
+        if self.maint.is_fatal(slice_index, place):
+            if state.where.get(old.line) == place:
+                del state.where[old.line]
+            return
+        self._remove(slice_index, place, old, tracker)
+        held = state.pool.get(old.payload) if old.mode == DirMode.POOL else None
+        if held is not None and held.line == old.line:
+            del state.pool[old.payload]
 
     def _pool_fatal(self, slice_index, set_index, way):
         """The pool vector of the tag entry at the error's location counts as every core."""
@@ -1576,4 +1620,5 @@ class CacheModel:
                 kept = kept or any(value == "M" for value in dict(holders(line)).values())
             self._check("quiescence", kept, None, line,
                         "the newest value is neither in memory nor in a dirty copy")
+        self.maint.finish(self)
         return list(self.violations)
