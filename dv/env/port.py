@@ -136,6 +136,7 @@ class SlicePort:
         self.ready_low_cycles = [0] * PARTITIONS
         self.data_count = 0
         self.error_events = []
+        self.event_log = []
         self.snoop_log = []
         self.init_done = False
         self.init_done_cycle = None
@@ -387,7 +388,9 @@ class SlicePort:
                 self.env.check(event.set == event.line_addr & 0x3FF,
                                f"slice {self.index}: EvCommit set {event.set} for line {event.line_addr:#x}")
             self.env.touched.add(event.line_addr)
-        elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED, EventKind.NO_ALLOC):
+        elif event.kind in (EventKind.DELETED, EventKind.NO_ALLOC):
+            self.event_log.append(event)
+        elif event.kind not in (EventKind.NONE, EventKind.ERROR):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
 
     # Handlers of transfers
