@@ -257,7 +257,7 @@ The sharer pool changed the directory, the admission path and the tag pipeline, 
 Review of stashing and deletion
 -------------------------------
 
-The I/O channels, stashing, line deletion and restore, the suspect table, poison and the maintenance responses were specified before their design, so they were reviewed in the same way, from the requirements, the interface specification, the register map and the architecture document alone. The cases were worked by hand, and nothing was simulated. Stash quota 0, a permission row of zero, a target partition without ways, a stash meeting a WriteBack or an upgrade, an I/O read meeting an upgrade, a restore behind a deletion of the same entry and a suspect deletion of an entry that a command deletes too all came out as the specification intends. The rows below are the faults found. None is settled yet, so the fix column gives the proposed fix, and a fix that names the interface specification needs a rule there.
+The I/O channels, stashing, line deletion and restore, the suspect table, poison and the maintenance responses were specified before their design, so they were reviewed in the same way, from the requirements, the interface specification, the register map and the architecture document alone. The cases were worked by hand, and nothing was simulated. Stash quota 0, a permission row of zero, a target partition without ways, a stash meeting a WriteBack or an upgrade, an I/O read meeting an upgrade, a restore behind a deletion of the same entry and a suspect deletion of an entry that a command deletes too all came out as the specification intends. The rows below are the faults found. Every fix that names the interface specification is now a rule there, as proposed, except S4, where an uncorrectable entry is not deleted in the pass that finds it but by a deletion queued for the maintenance tracker, and S16, where the report is the error code 15 with its set and way in the error log and no separate count. S8 is a change of the suspect table alone.
 
 .. list-table::
    :header-rows: 1

@@ -228,7 +228,7 @@ txn_id             8                   transaction id of the request
 rsp                2                   0 IoRspPull, 1 IoRspComp, 2 IoRspData
 =================  ==================  ============================================
 
-An IoWrite is answered with IoRspPull. The sender then sends the four beats of the line in the order 0 to 3 with the pulled tracker id, and the beats of different writes may interleave. The slice answers IoRspComp when the write has taken effect, that is when the line is in place in the slice or queued for memory (see I/O requests and stashing). An IoRead is answered with four IoRspData beats, 0 to 3, on consecutive transfers of the response channel. I/O requests send no CompAck. I/O write data for a tracker that has no I/O write waiting for data is dropped and logged as ``ErrBadWriteData``.
+An IoWrite is answered with IoRspPull. The sender then sends the four beats of the line in the order 0 to 3 with the pulled tracker id, and the beats of different writes may interleave. The slice counts the beats of each write and decides the write at the fourth. A beat whose ``beat`` field or ``last`` bit does not match its position in that count is written at its position with its poison bit set, and logged as ``ErrBadWriteData``. The slice answers IoRspComp when the write has taken effect, that is when the line is in place in the slice or queued for memory (see I/O requests and stashing). An IoRead is answered with four IoRspData beats, 0 to 3, on consecutive transfers of the response channel. I/O requests send no CompAck. I/O write data for a tracker that has no I/O write waiting for data is dropped and logged as ``ErrBadWriteData``.
 
 Memory port
 ~~~~~~~~~~~
@@ -363,9 +363,11 @@ A line is allocated in a way of the requesting partition's way mask that is not 
 
 A way that another request is using is never chosen: a way whose line a request found at its lookup pass, from that pass until the request retires, and a way that a miss has chosen for its new line, until the miss retires. Note that such a way can still show as invalid on the event port while its miss waits for memory. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc`` and reports an EvNoAlloc.
 
-A miss of a partition at its maximum that finds no own valid line inside its way mask, but own lines elsewhere in the set (after a way-mask change), is served with ``no_alloc``, and the slice evicts one of those lines in the background: the lowest-numbered way that holds a valid line of the partition outside its mask and that no request is using. The eviction invalidates the private holders, writes dirty data to memory and invalidates the entry (an EvCommit with ``line_valid`` clear), so the partition can allocate again. It runs on the maintenance tracker, and when that tracker is busy no eviction is started and a later miss tries again.
+A miss of a partition at its maximum that finds no own valid line inside its way mask, but own lines elsewhere in the set (after a way-mask change), is served with ``no_alloc``, and the slice evicts one of those lines in the background: the lowest-numbered way that holds a valid line of the partition outside its mask and that no request is using. The eviction invalidates the private holders, writes dirty data to memory and invalidates the entry (an EvCommit with ``line_valid`` clear), so the partition can allocate again. It runs on the maintenance tracker, and when that tracker is busy no eviction is started and a later miss tries again. The eviction takes a place in the admission order of its line, as a deletion does (see Line deletion): it waits for the requests to the line admitted before it, and a request that finds the line after it started waits until the eviction is done and then misses.
 
-The no-allocate unique reads of one partition hold at most four writeback entries of a slice at a time (for their CompAckData). A further one waits for an entry without any message at the ports.
+Note that a partition at its maximum allocates only in sets that hold a line it may replace, and the background eviction moves only lines of the same set. A ``PART_LINES.MAX`` below the capacity of the partition's ways can therefore leave its misses in other sets served with ``no_alloc`` until its occupancy falls.
+
+The no-allocate unique reads of one partition hold at most four writeback entries of a slice at a time (for their CompAckData), and those of all partitions together at most seven, so that four of the eleven entries outside the reserves stay for I/O memory writes. A further one waits for an entry without any message at the ports.
 
 I/O requests and stashing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -391,11 +393,11 @@ not permitted, or no way left, or over quota   memory write: the line is written
                                                writeback entry, and it reports an EvNoAlloc
 =============================================  ==============================================================
 
-A permitted IoWrite that finds its line in the slice where it may not update it in place, and every IoWrite that is not permitted and finds its line in the slice, first drops that copy: the private holders are invalidated with SnpInvalidate and the entry is invalidated, which an EvCommit with ``line_valid`` clear reports and which releases the line's occupancy. The write is then handled as if the line had not been in the slice. Dirty ack data of those snoops is dropped, because the I/O write replaces the whole line. The stash count of a set comes from the stash bits of its valid lines owned by *t*, and a stash never allocates more than the quota.
+A permitted IoWrite that finds its line in the slice where it may not update it in place, and every IoWrite that is not permitted and finds its line in the slice, first drops that copy: the private holders are invalidated with SnpInvalidate and the entry is invalidated, which an EvCommit with ``line_valid`` clear reports and which releases the line's occupancy. The write is then handled as if the line had not been in the slice. Dirty ack data of those snoops is dropped, because the I/O write replaces the whole line. The stash count of a set comes from the stash bits of its valid lines owned by *t*, plus the ways that other stashes of *t* have chosen in the set and not yet filled, so a stash counts against the quota from its allocation decision and a set never holds more stashed lines of *t* than the quota.
 
-A stash allocates like a core miss of *t*: a way of *t*'s mask that is not deleted and not in use, under *t*'s occupancy limits, picked by *t*'s pseudo-LRU tree, with the replaced line back-invalidated and written to memory if dirty. The data comes from the pulled beats, so no memory read is made. The fill pass reports the new entry in an EvCommit. Poisoned beats stay poisoned in the slice and in memory (WUSER).
+A stash allocates like a core miss of *t*: a way of *t*'s mask that is not deleted and not in use, under *t*'s occupancy limits, picked by *t*'s pseudo-LRU tree, with the replaced line back-invalidated and written to memory if dirty. The data comes from the pulled beats, so no memory read is made. The line is always written by a separate fill pass, even into an invalid way, and that pass reports the new entry in an EvCommit with ``alloc`` clear. Poisoned beats stay poisoned in the slice and in memory (WUSER).
 
-When ``target_core_valid`` is set and the line was stashed (in place or by allocation), the slice sends a StashHint for the line to ``target_core`` after the EvCommit of the stashed entry. The order of that StashHint and the IoRspComp is free. A core read of a stashed line (ReadShared, ReadUnique, or CleanUnique served as a read) clears the stash bit in its commit. An IoRead leaves the bit as it is.
+When ``target_core_valid`` is set and the line was stashed (in place or by allocation), the slice sends a StashHint for the line to ``target_core`` after the EvCommit of the stashed entry. The order of that StashHint and the IoRspComp is free, and the IoWrite retires only after the ack of the StashHint, so no core receives the hint between the data of a later read of the line and its CompAck. A core read of a stashed line (ReadShared, ReadUnique, or CleanUnique served as a read) clears the stash bit in its commit. An IoRead leaves the bit as it is.
 
 A memory write of an IoWrite takes a writeback entry outside the reserves for evictions and deletions. Later reads of the line find the new data in the writeback entry or, after the memory write, in memory.
 
@@ -436,7 +438,9 @@ arrivals, so a core and an I/O request arriving together can take a partition on
 it. An entry that a request leaves becomes available to new requests two cycles later.
 
 A slice opens the core request port of a partition when one more request fits, and the I/O
-request port only when two fit, because both can arrive in the same cycle. Note that a
+request port when two fit, because both can arrive in the same cycle. When exactly one more
+request fits, the slice opens the core port and the I/O port of that partition in alternate
+cycles, so a partition whose cores keep its entries full still receives I/O requests. Note that a
 partition with ``PART_ENTRIES.MAX`` below 2 never receives I/O requests. The reserves of all
 partitions should add up to at most 64. When they add up to more, there is no shared rest and
 the buffer is still never overrun.
@@ -477,9 +481,11 @@ A request that arrives in the first cycle after the ports open is accepted. Rese
 Errors
 ------
 
-Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported, and the corrected entry is written back. A corrected data word is written back to the array before the tracker of the read that found it retires, so a later request to the line does not find the same error again. An uncorrectable data error returns the affected beats with their poison bits set and sets those poison bits in the line's tag entry, so the line stays poisoned in the slice, in every later response and in any later memory write (WUSER). A later write of the whole line (a WriteBack, the dirty data of a snoop ack, a stash) replaces the poison bits with those of the new data. An AXI read error poisons the beats that it affects in the same way. Every error is reported on the event port and in the slice's error log, and can raise the interrupt.
+Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported, and the corrected entry is written back. A corrected data word is written back to the array before the tracker of the read that found it retires, so a later request to the line does not find the same error again. An uncorrectable data error returns the affected beats with their poison bits set and sets those poison bits in the line's tag entry, so the line stays poisoned in the slice, in every later response and in any later memory write (WUSER). A later write of the whole line (a WriteBack, the dirty data of a snoop ack, a stash) replaces the poison bits with those of the new data. An AXI read error poisons the beats that it affects in the same way. Memory keeps poison only through its read response: a memory that stores a beat written with WUSER set must answer a later read of that beat with an error response (RRESP SLVERR), so the beat comes back poisoned and is logged as ``ErrAxiRead``. The testbench memory behaves this way. Every error is reported on the event port and in the slice's error log, and can raise the interrupt.
 
-An uncorrectable tag entry is reported as ``ErrTagFatal`` and deleted at once, without writeback and without back-invalidation, because its address and directory state are lost (an EvDeleted names it). Its line stays counted in the occupancy of the partition that the entry showed before the error could not be trusted, so the count is not lowered, and a pool pointer in it is lost with its pool entry, as below. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
+An uncorrectable tag entry is reported as ``ErrTagFatal``, and from then on no operation hits it or allocates it. A deletion of the entry is queued for the maintenance tracker, as a deletion from the suspect table is. When no request holds the entry, the deletion runs without writeback and without back-invalidation, because the entry's address and directory state are lost, and an EvDeleted names it. A request that holds the entry, as its line or as the victim of its miss, completes from the state that its tracker recorded and writes the entry again, and the deletion then runs as any deletion does, with back-invalidation and writeback. The line of an entry deleted without writeback stays counted in the occupancy of its partition, because its partition cannot be trusted, and a pool pointer in it is lost, as below. The error is reported by every operation that reads the entry until its deletion runs.
+
+A deleted way's tag entry is not checked: its errors are neither reported nor written back and never reach the suspect table. An upset is reported once. An operation that receives a row through the bypass, because an earlier operation wrote it back, reports no error of that row. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
 
 ==================  =====  ===============================================
 Error               Code   Cause
@@ -497,16 +503,17 @@ ErrAxiWrite         10     AXI write error
 ErrBadOpcode        11     unknown request opcode
 ErrBadAck           12     ack or CompAck that nothing waits for, or a CompAck of
                            the other kind than the response asked for
-ErrBadWriteData     13     write data that no pull asked for
+ErrBadWriteData     13     write data that no pull asked for, or an I/O write beat
+                           out of its place
 ErrSuspectFull      14     suspect table full, error dropped
+ErrSuspectDelete    15     entry deleted by the suspect table
 ==================  =====  ===============================================
 
 Malformed input never hangs the slice: it is dropped and logged.
 
 Several units of a slice can report errors in the same cycle. The slice queues every report of a
 cycle, with its set and way, and sends the queued reports on the event port one per cycle, oldest
-first. Reports of the same cycle are queued in the order tag, data, write data, ack, directory,
-memory, ingress, pool, so the reports of one unit keep their order. The queue holds eight reports. A
+first. Reports of the same cycle are queued in the order tag, data, write data, ack, directory, memory, ingress, pool, suspect table, so the reports of one unit keep their order. The queue holds eight reports. A
 report that arrives while it is full is dropped and counted in the slice's ``SLICE_ERR_DROPPED``
 register, which the register map document describes (section Slice status).
 
@@ -516,7 +523,7 @@ entry stays taken and counted in ``POOL_USED`` of the line's partition until res
 Suspect table
 ~~~~~~~~~~~~~
 
-Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull``. The entries are readable through the registers.
+Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry when its EvDeleted is reported, so software can add the entry to its deletion list. The entries are readable through the registers.
 
 Line deletion
 ~~~~~~~~~~~~~
@@ -524,11 +531,11 @@ Line deletion
 An entry is deleted by a register command or by the suspect table, and restored only by a register command. A deleted entry is never allocated, by a core miss, a stash or a fill. Deletions run one at a time on the slice's maintenance tracker, in the order in which they were requested. A deletion of a set and way follows these rules, which the protocol models check:
 
 #. The deletion-map bit is set first, so from then on no allocation picks the entry.
-#. The deletion then waits until no request holds the way and no request to the entry's line is active. A request that finds its line in the entry after that waits until the deletion is done, and then misses.
+#. The deletion then takes a place in the admission order of the entry's line. It waits until the requests admitted before it that hold the way or whose line is the entry's line have retired. A request admitted after it that finds its line in the entry waits until the deletion is done, and then misses.
 #. The private holders are invalidated with SnpInvalidate, dirty or owned data is written to memory through the writeback entry kept for deletions, and the tag entry is invalidated. An EvDeleted names the set and way.
 #. A fill that was already under way when the bit was set completes and is then flushed by the deletion.
 
-A deletion of an entry that is already deleted or invalid sets the bit, reports EvDeleted and completes. A restore clears the bit, and the entry, which is invalid, can be allocated from the next request on. A deletion or restore command for a set whose map row is uncorrectable writes the row with every other way deleted.
+A deletion of an entry that is already deleted or invalid sets the bit, reports EvDeleted and completes. A restore clears the bit and writes the tag entry invalid with good check bits, and the entry can be allocated from the next request on. A line lost with an uncorrectable tag entry stays counted in its partition's occupancy, and its pool entry stays taken, until reset, even after a restore. A deletion or restore command for a set whose map row is uncorrectable writes the row with every other way deleted.
 
 Registers
 ---------

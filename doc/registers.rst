@@ -557,10 +557,10 @@ bit itself, but the reports that filled the queue do.
    * - 12
      - snoop ack or CompAck that nothing expected
    * - 13
-     - write data for a tracker that awaits none
-   * - 14
+     - write data for a tracker that awaits none   * - 14
      - suspect table full
-
+   * - 15
+     - entry deleted by the suspect table
 The ingress of a slice reports one unknown opcode per cycle, so two malformed requests in the
 same cycle, one on each request port, count once.
 
@@ -606,8 +606,10 @@ set, so with 1024 sets the bit rises 1032 cycles after the slice leaves reset. T
 stay closed until both ``INIT_DONE`` and ``CTRL.ENABLE`` are set. APB transfers are served during
 the sweep.
 
-A typical start is therefore: write the maintenance commands of the deletion list, write the
-partition configuration, wait for ``STATUS.INIT_DONE``, and then set ``CTRL.ENABLE``.
+A typical start is therefore: write the partition configuration, write the deletion list as
+maintenance commands (at most four outstanding per slice, so read and remove responses as you
+go), wait for ``STATUS.INIT_DONE``, read the ``DONE`` response of every deletion, and only then
+set ``CTRL.ENABLE``. A request admitted before a deletion has run can allocate the entry.
 
 Maintenance commands
 --------------------
@@ -625,7 +627,9 @@ A write to ``MAINT_CMD`` completes with ``PSLVERR`` and changes nothing when:
 * ``GO`` is set and the slice already holds four commands or responses, counting the responses
   that wait in its result queue and the commands that it has not yet answered.
 
-The last rule makes sure that no response is ever lost. Read the oldest response from
+The last rule makes sure that no response is ever lost. A command is taken and answered with
+``NOT_SERVED`` when its ``WAY`` is not below the ways of the build (8 in the small build, 16 in
+the full build). Read the oldest response from
 ``SLICE_MAINT_RSP_LO`` and ``SLICE_MAINT_RSP_HI``, then write 1 to ``SLICE_MAINT_STATUS.VALID``
 to remove it.
 

@@ -153,7 +153,8 @@ package kls_pkg;
     ErrBadOpcode     = 4'd11,
     ErrBadAck        = 4'd12,
     ErrBadWriteData  = 4'd13,
-    ErrSuspectFull   = 4'd14
+    ErrSuspectFull   = 4'd14,
+    ErrSuspectDelete = 4'd15
   } err_e;
 
   // Error report sources of a slice, and the width of the count that one cycle drops

@@ -196,5 +196,6 @@
 #define KLS_ERR_BAD_ACK                 12u
 #define KLS_ERR_BAD_WRITE_DATA          13u
 #define KLS_ERR_SUSPECT_FULL            14u
+#define KLS_ERR_SUSPECT_DELETE          15u
 
 #endif
