@@ -181,8 +181,8 @@ The fixes above, and the ingress changes made while the fairness target was meas
    * - C7
      - Reads served no_alloc are counted neither as hits nor as misses, so the hit rate reads too high under load.
      - wrong counts
-     - Not fixed yet. Listed as a known issue.
-     - none yet
+     - A read served without allocation reports an EvNoAlloc with the requester's partition, which counts it in ``MISSES``.
+     - ``test_review2.noalloc_read_counted``, and the reference model's check of an EvNoAlloc for every ``no_alloc`` response
    * - C8
      - A core answers a no_alloc unique response with a plain CompAck, and the tracker waits for data for ever.
      - hang on malformed input

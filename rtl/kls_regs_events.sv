@@ -48,6 +48,7 @@ module kls_regs_events #(
   } count_e;
 
   logic                                    commit;
+  logic                                    no_alloc;
   logic                                    core_read;
   logic                                    keep_log;
   logic                                    ev_error_q;
@@ -68,8 +69,10 @@ module kls_regs_events #(
 
   // Classify the event
   // An error can ride on any event. Hits and misses are counted for core reads in the
-  // requesting partition, and stashes in the partition that owns the stashed line.
+  // requesting partition, and stashes in the partition that owns the stashed line. A core read
+  // served without allocation counts as a miss.
   assign commit = event_valid_i && (event_i.kind == kls_pkg::EvCommit);
+  assign no_alloc = event_valid_i && (event_i.kind == kls_pkg::EvNoAlloc);
   assign core_read = (event_i.opcode == kls_pkg::ReqReadShared) ||
       (event_i.opcode == kls_pkg::ReqReadUnique) ||
       (event_i.opcode == kls_pkg::ReqCleanUnique);
@@ -94,7 +97,7 @@ module kls_regs_events #(
       ev_part_q  <= event_i.req_part;
       if (commit && core_read && event_i.hit) begin
         ev_count_q <= 1'b1;
-      end else if (commit && core_read && event_i.alloc) begin
+      end else if ((commit && core_read && event_i.alloc) || (no_alloc && core_read)) begin
         ev_count_q <= 1'b1;
         ev_kind_q  <= CountMiss;
       end else if (commit && (event_i.opcode == kls_pkg::ReqIoWrite) && event_i.line_valid &&

@@ -408,6 +408,13 @@ module kls_tag_decide #(
       s4_d.event_way = entry_way;
     end
 
+    // Report a read served without allocation
+    if (commit_lookup && no_alloc && read_op) begin
+      s4_d.event_valid = 1'b1;
+      s4_d.event_no_alloc = 1'b1;
+      s4_d.event_part = s3_q.op.part;
+    end
+
     if (touch) begin
       s4_d.row.repl = repl_next;
       s4_d.repl_we  = 1'b1;

@@ -589,6 +589,19 @@ module kls_tag_pipe #(
     event_o.dir_mode = written.dir_mode;
     event_o.dir = written.dir;
     event_o.err = kls_pkg::ErrNone;
+    if (s4_q.event_no_alloc) begin
+      event_o.kind = kls_pkg::EvNoAlloc;
+      event_o.hit = 1'b0;
+      event_o.alloc = 1'b0;
+      event_o.way = '0;
+      event_o.line_valid = 1'b0;
+      event_o.line_addr = s4_q.op.addr;
+      event_o.line_part = s4_q.event_part;
+      event_o.line_dirty = 1'b0;
+      event_o.line_stash = 1'b0;
+      event_o.dir_mode = kls_pkg::DirNone;
+      event_o.dir = '0;
+    end
   end
 
   assign event_valid_o = s4_q.valid && s4_q.commit && s4_q.event_valid;
@@ -728,7 +741,8 @@ module kls_tag_pipe #(
   else $error("kls_tag_pipe: init and a pass in S0 together");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_o |-> event_o.line_valid && !(event_o.hit && event_o.alloc))
+      event_valid_o && event_o.kind == kls_pkg::EvCommit |->
+      event_o.line_valid && !(event_o.hit && event_o.alloc))
   else
     $error(
         "kls_tag_pipe: commit record of way %0d with no line or both hit and alloc", event_o.way

@@ -79,6 +79,8 @@
     logic event_hit; \
     logic event_alloc; \
     way_t event_way; \
+    logic event_no_alloc; \
+    part_t event_part; \
     logic tag_error; \
     kls_pkg::err_e tag_error_code; \
     way_t tag_error_way; \

@@ -136,6 +136,7 @@ class SlicePort:
         self.ready_low_cycles = [0] * PARTITIONS
         self.data_count = 0
         self.error_events = []
+        self.no_alloc_events = []
         self.snoop_log = []
         self.init_done = False
         self.init_done_cycle = None
@@ -387,6 +388,8 @@ class SlicePort:
                 self.env.check(event.set == event.line_addr & 0x3FF,
                                f"slice {self.index}: EvCommit set {event.set} for line {event.line_addr:#x}")
             self.env.touched.add(event.line_addr)
+        elif event.kind == EventKind.NO_ALLOC:
+            self.no_alloc_events.append(event)
         elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
 

@@ -570,3 +570,53 @@ async def malformed_compack(dut):
         bridge.model.expected_errors[Err.BAD_ACK] -= 1
     await env.run(6, RU, line, limit=3000)
     await env.finish()
+
+
+@cocotb.test()
+async def noalloc_read_counted(dut):
+    """C7: reads served no_alloc report EvNoAlloc and count as misses.
+
+    Partition 1 is held at its maximum of one line, so a ReadShared and a
+    ReadUnique into sets without an own line are served no_alloc. Each must
+    report one EvNoAlloc with the requester's partition, and MISSES of
+    partition 1 must equal the misses that the reference model counted.
+    """
+    env = Env(dut, seed=73, name="noalloc_counted")
+    env.directed()
+    env.core_part = SPLIT
+
+    async def configure():
+        await env.regs.set_partition(1, max_lines=1)
+
+    await env.bring_up(configure)
+    own, shared, unique = line_in(0, 860, 0), line_in(0, 861, 0), line_in(0, 862, 0)
+    env.prefill([own, shared, unique])
+
+    # Fill partition 1 to its maximum, then miss twice where no way may be allocated
+    await env.run(4, RS, own)
+    for core, op, line in ((5, RS, shared), (6, RU, unique)):
+        txn = await env.run(core, op, line)
+        env.log.info("%s of core %d answered %s no_alloc %s", op.name, core, txn.resp, txn.no_alloc)
+        env.check(txn.no_alloc, f"{op.name} of {line:#x} at the maximum was allocated")
+    await settle(env)
+    env.raise_errors()
+
+    # Check the events against the requests
+    events = env.ports[0].no_alloc_events
+    env.log.info("EvNoAlloc events: %s", [str(event) for event in events])
+    seen = sorted((event.opcode, event.line_addr) for event in events)
+    env.check(seen == sorted([(int(RS), shared), (int(RU), unique)]),
+              f"EvNoAlloc events name {seen}, expected the ReadShared of {shared:#x} and the ReadUnique of {unique:#x}")
+    for event in events:
+        env.check(event.req_part == 1 and event.line_part == 1 and event.set == event.line_addr & 0x3FF
+                  and not event.line_valid and not event.hit and not event.alloc,
+                  f"EvNoAlloc fields wrong: {event}")
+
+    # Compare the counters with the model
+    expected = env.model.model.slices[0].misses
+    for part in range(PARTITIONS):
+        misses = await env.regs.counter(0, part, "misses")
+        env.log.info("slice 0 partition %d: MISSES %d, model %d", part, misses, expected[part])
+        env.check(misses == expected[part], f"MISSES of partition {part} reads {misses}, model counts {expected[part]}")
+    env.check(expected[1] == 3, f"the model counts {expected[1]} misses of partition 1, the case makes 3")
+    await env.finish()

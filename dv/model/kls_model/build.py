@@ -158,6 +158,7 @@ class EventKind(IntEnum):
     DELETED = 2
     ERROR = 3
     INIT_DONE = 4
+    NO_ALLOC = 5
 
 
 class Err(IntEnum):

@@ -184,6 +184,7 @@ class Request:
     wdata: bool = False
     no_way_seen: bool = False
     settled: bool = False
+    no_alloc_events: int = 0
 
 
 @dataclass
@@ -214,6 +215,7 @@ class SliceState:
         self.write_lines = {}
         self.write_data = []
         self.pool = {}
+        self.misses = [0] * build.partitions
 
     def entry(self, set_index, way):
         return self.entries.get((set_index, way), Entry())
@@ -662,6 +664,12 @@ class CacheModel:
                     f"data to core {request.core} is not the newest value (version "
                     f"{self.golden.version(line)}, poison {golden_poison:#x}, got poison "
                     f"{data['poison']:#x}, {self._beat_diff(data['data'], golden_data)})")
+        # Check the EvNoAlloc of a read served without allocation, and count the miss
+        self._check("event", request.no_alloc_events == int(no_alloc), slice_index, line,
+                    f"{request.opcode.name} of core {request.core} answered with no_alloc "
+                    f"{int(no_alloc)} after {request.no_alloc_events} EvNoAlloc events")
+        if not request.prior.present:
+            state.misses[request.part] += 1
         request.answered = True
         request.no_alloc = no_alloc
         request.resp = data["resp"]
@@ -979,7 +987,7 @@ class CacheModel:
         event = self._payload("event", payload)
         state = self.slices[slice_index]
         kind = event["kind"]
-        self._check("payload", kind <= EventKind.INIT_DONE, slice_index, None,
+        self._check("payload", kind <= EventKind.NO_ALLOC, slice_index, None,
                     f"unknown event kind {kind}")
         if event["err"]:
             self._error_event(slice_index, event["err"])
@@ -996,6 +1004,8 @@ class CacheModel:
             state.occupancy = [0] * self.build.partitions
         elif kind == EventKind.COMMIT:
             self._commit(slice_index, event)
+        elif kind == EventKind.NO_ALLOC:
+            self._no_alloc_event(slice_index, event)
         elif kind == EventKind.DELETED:
             place = (event["set"], event["way"])
             state.deleted.add(place)
@@ -1003,6 +1013,28 @@ class CacheModel:
             if old is not None and old.valid:
                 self._remove(slice_index, place, old, event["tracker"])
                 del state.entries[place]
+
+    def _no_alloc_event(self, slice_index, event):
+        """An EvNoAlloc of a core read names an open read of the line that the slice does not hold."""
+        state = self.slices[slice_index]
+        line = event["line_addr"]
+        self._check("payload", self.build.set_of(line) == event["set"], slice_index, line,
+                    f"EvNoAlloc set {event['set']}, the line's set is {self.build.set_of(line)}")
+        if event["opcode"] not in READS:
+            return
+        self._check("payload", event["line_part"] == event["req_part"], slice_index, line,
+                    f"EvNoAlloc of a core read charges partition {event['line_part']}, "
+                    f"requester partition {event['req_part']}")
+        self._check("outcome", not state.state(line).present, slice_index, line,
+                    "EvNoAlloc for a line the slice holds")
+        reads = [request for request in state.requests.values()
+                 if request.line == line and request.part == event["req_part"]
+                 and request.opcode == event["opcode"] and not request.answered
+                 and request.no_alloc_events == 0]
+        if self._check("event", bool(reads), slice_index, line,
+                       f"EvNoAlloc of {CoreOp(event['opcode']).name} for partition "
+                       f"{event['req_part']} matches no open request"):
+            min(reads, key=lambda request: request.seq).no_alloc_events += 1
 
     def _pool_fatal(self, slice_index, set_index, way):
         """The pool vector of the tag entry at the error's location counts as every core."""
