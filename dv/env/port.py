@@ -137,6 +137,7 @@ class SlicePort:
         self.data_count = 0
         self.error_events = []
         self.event_log = []
+        self.no_alloc_events = []
         self.snoop_log = []
         self.init_done = False
         self.init_done_cycle = None
@@ -390,6 +391,8 @@ class SlicePort:
             self.env.touched.add(event.line_addr)
         elif event.kind in (EventKind.DELETED, EventKind.NO_ALLOC):
             self.event_log.append(event)
+            if event.kind == EventKind.NO_ALLOC:
+                self.no_alloc_events.append(event)
         elif event.kind not in (EventKind.NONE, EventKind.ERROR):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
 

@@ -250,8 +250,30 @@ def test_queue_limit():
 
 # Uncorrectable tag and map rows
 
-def test_uncorrectable_tag_keeps_occupancy_and_way():
-    print("ErrTagFatal deletes the entry, keeps its occupancy and keeps the way out of use")
+def test_uncorrectable_tag_keeps_occupancy():
+    print("ErrTagFatal with no holder: the deletion keeps the line in the occupancy, even after a restore")
+    bench = started()
+    model = bench.model
+    owned(bench, 0, way=4)
+    bench.req(0, 2, CoreOp.EVICT, LINE)
+    bench.commit(LINE, 4, tracker=2, opcode=CoreOp.EVICT)
+    bench.rsp(0, 2, 2, 2)
+    model.expect_error(Err.TAG_FATAL, 2)
+    error(bench, Err.TAG_FATAL, SET, 4)
+    error(bench, Err.TAG_FATAL, SET, 4)
+    model.maint_command(0, 1, SET, 4)
+    model.maint_response(0, tag_word(False, uncorrectable=True))
+    bench.deleted(SET, 4)
+    assert model.occupancy(0, 0) == 1
+    assert not model.dir_state(LINE).present
+    model.maint_command(0, 1, SET, 4)
+    model.maint_response(0, tag_word(False, uncorrectable=True, deleted=True))
+    bench.req(1, 1, CoreOp.READ_SHARED, OTHER)
+    flagged("deleted", bench.commit, OTHER, 4, tracker=3, mode=DirMode.OWNER, payload=1,
+            alloc=1)
+
+
+def test_restore_after_uncorrectable_tag():
     bench = started()
     model = bench.model
     owned(bench, 0, way=4)
@@ -259,16 +281,54 @@ def test_uncorrectable_tag_keeps_occupancy_and_way():
     bench.commit(LINE, 4, tracker=2, opcode=CoreOp.EVICT)
     bench.rsp(0, 2, 2, 2)
     model.expect_error(Err.TAG_FATAL)
-    error(bench, Err.TAG_FATAL, SET, 4, kind=EventKind.DELETED)
-    assert model.occupancy(0, 0) == 1
-    assert not model.dir_state(LINE).present
+    error(bench, Err.TAG_FATAL, SET, 4)
+    bench.deleted(SET, 4)
     model.maint_command(0, 3, SET, 4)
     model.maint_response(0, RSP_DONE | command_word(3, SET, 4))
     model.maint_command(0, 1, SET, 4)
-    model.maint_response(0, tag_word(False, uncorrectable=True))
-    bench.req(1, 1, CoreOp.READ_SHARED, OTHER)
-    flagged("deleted", bench.commit, OTHER, 4, tracker=3, mode=DirMode.OWNER, payload=1,
-            alloc=1)
+    flagged("maintenance", model.maint_response, 0, tag_word(False, uncorrectable=True))
+    owned(bench, 1, line=OTHER, way=4, tracker=3)
+    assert model.occupancy(0, 0) == 2
+
+
+def test_uncorrectable_tag_rewritten_by_holder():
+    print("a request that held the bad entry writes it again, so the deletion lowers the occupancy")
+    bench = started()
+    model = bench.model
+    bench.req(0, 1, CoreOp.READ_UNIQUE, LINE)
+    model.expect_error(Err.TAG_FATAL)
+    error(bench, Err.TAG_FATAL, SET, 4)
+    bench.commit(LINE, 4, tracker=1, mode=DirMode.OWNER, payload=0, alloc=1,
+                 opcode=CoreOp.READ_UNIQUE)
+    bench.ar(1, LINE)
+    bench.r(1, LINE)
+    bench.data(0, 1, 1, DataResp.DATA_UNIQUE, LINE)
+    bench.compack(1, 0)
+    bench.snoop(47, [0], LINE, 0)
+    bench.acks(47, [0])
+    model.event(0, encode("event", {"kind": EventKind.DELETED, "tracker": 47, "set": SET,
+                                    "way": 4}, bench.build))
+    assert model.occupancy(0, 0) == 0
+    assert model.finish() == []
+
+
+def test_error_of_deleted_way():
+    bench = started()
+    model = bench.model
+    model.maint_command(0, 0, SET, 6)
+    bench.deleted(SET, 6)
+    model.expect_error(Err.TAG_CORRECTED)
+    flagged("error-log", error, bench, Err.TAG_CORRECTED, SET, 6)
+
+
+def test_way_beyond_build():
+    print("a command for way 8 of the small build is answered NOT_SERVED")
+    bench = started()
+    model = bench.model
+    model.maint_command(0, 0, SET, 8)
+    model.maint_response(0, RSP_NOT_SERVED | command_word(0, SET, 8))
+    model.maint_command(0, 0, SET, 8)
+    flagged("maintenance", model.maint_response, 0, RSP_DONE | command_word(0, SET, 8))
 
 
 def test_uncorrectable_map_row_blocks_the_set():
@@ -317,8 +377,18 @@ def test_suspect_deletion_reported():
     model.expect_error(Err.DATA_CORRECTED, 3)
     for cycle in (10, 2000, 900000):
         error(bench, Err.DATA_CORRECTED, SET, 2, cycle=cycle)
-    bench.deleted(SET, 2)
+    error(bench, Err.SUSPECT_DELETE, SET, 2, kind=EventKind.DELETED)
     assert model.finish() == []
+
+
+def test_suspect_deletion_without_report():
+    bench = started()
+    model = bench.model
+    model.expect_error(Err.DATA_CORRECTED, 3)
+    for cycle in (10, 2000, 900000):
+        error(bench, Err.DATA_CORRECTED, SET, 2, cycle=cycle)
+    bench.deleted(SET, 2)
+    flagged("error-log", model.finish)
 
 
 def test_no_suspect_deletion_after_window():
@@ -400,13 +470,11 @@ def test_no_alloc_without_event():
     model.set_partition(2, way_mask=0)
     model.config_settled()
     bench.req(4, 1, CoreOp.READ_SHARED, OTHER, part=2)
-    bench.data(4, 1, 4, DataResp.DATA_SHARED, OTHER, no_alloc=1)
-    bench.compack(4, 4)
-    flagged("outcome", model.finish)
+    flagged("event", bench.data, 4, 1, 4, DataResp.DATA_SHARED, OTHER, no_alloc=1)
 
 
 def test_no_alloc_event_charges_other_partition():
     bench = started()
-    flagged("outcome", bench.model.event, 0, encode("event", {
+    flagged("payload", bench.model.event, 0, encode("event", {
         "kind": EventKind.NO_ALLOC, "opcode": CoreOp.READ_SHARED, "req_part": 2, "tracker": 4,
         "set": SET, "line_addr": LINE, "line_part": 1}, bench.build))

@@ -5,7 +5,7 @@ import sys
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import Timer
+from cocotb.triggers import FallingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
@@ -132,10 +132,14 @@ def injector(env):
 
 
 async def inject(env, name, *args, **kwargs):
+    """Flip between clock edges, so that no RAM write of the same cycle undoes the flip."""
+    hook = getattr(injector(env), name)
+    await FallingEdge(env.dut.clk)
     env.log.info("injecting %s%s %s at cycle %d", name, args, kwargs, env.cycle)
-    result = getattr(injector(env), name)(env.dut, *args, **kwargs)
+    result = hook(env.dut, *args, **kwargs)
     if inspect.isawaitable(result):
         await result
+    await env.cycles(1)
 
 
 async def wait_error(env, code, count, limit=2000):
@@ -430,6 +434,8 @@ async def maintenance_queue_limit(dut):
     env.log.info("both refused writes answered PSLVERR")
     for _ in range(4):
         await env.regs.collect_maintenance(0)
+    word = await command(env, 0, OP_DELETE, 631, WAYS)
+    env.log.info("deletion of way %d answered %#018x", WAYS, word)
     await env.finish()
 
 
@@ -461,6 +467,7 @@ async def suspect_three_errors_within_window(dut):
         if number < 2:
             await check_suspects(env, slice_index, f"after corrected error {number + 1}")
     await env.until(lambda: events(env, slice_index, EventKind.DELETED), 3000, "the suspect table's deletion")
+    await wait_error(env, Err.SUSPECT_DELETE, 1)
     await settle(env)
     await check_suspects(env, slice_index, "after the deletion")
     word = await read_map(env, slice_index, set_index)
@@ -544,7 +551,7 @@ async def uncorrectable_tag(dut):
     await settle(env)
     slice_index, set_index, way = place_of(env, line)
     occupancy = await env.regs.counter(slice_index, 0, "occupancy")
-    model(env).expect_error(Err.TAG_FATAL)
+    model(env).expect_error(Err.TAG_FATAL, 8)
     await inject(env, "flip_tag", slice_index, set_index, way, bits=2)
     await env.run(1, EV, other)
     await env.run(2, RS, other)
@@ -554,11 +561,18 @@ async def uncorrectable_tag(dut):
     after = await env.regs.counter(slice_index, 0, "occupancy")
     env.check(after == occupancy, f"OCCUPANCY went from {occupancy} to {after}; the bad entry stays counted")
     tag = await read_tag(env, slice_index, set_index, way)
-    env.check(tag["uncorrectable"] == 1, f"tag read of the bad entry: {tag}")
+    env.check(tag["deleted"] == 1, f"tag read of the bad entry after its deletion: {tag}")
     await check_deleted_way_unused(env, slice_index, set_index, [way])
     again = await env.run(3, RS, line)
     env.check(not again.no_alloc and place_of(env, line) not in (None, (slice_index, set_index, way)),
               f"line re-read after the bad tag is at {place_of(env, line)}")
+    await restore(env, slice_index, set_index, way)
+    tag = await read_tag(env, slice_index, set_index, way)
+    env.check(not tag["uncorrectable"] and not tag["deleted"], f"tag read after the restore: {tag}")
+    after = await env.regs.counter(slice_index, 0, "occupancy")
+    env.check(after == model(env).occupancy(slice_index, 0),
+              f"OCCUPANCY reads {after} after the restore, the model counts {model(env).occupancy(slice_index, 0)} "
+              "with the lost line")
     await env.finish()
 
 

@@ -201,18 +201,20 @@ class SliceMaintenance:
         self.suspect = SuspectTable()
         self.commands = []
         self.waiting = 0
-        self.fatal_tags = set()
+        self.fatal_pending = set()
+        self.lost = set()
+        self.lost_deleted = set()
+        self.suspect_pending = set()
         self.expected_deletions = Counter()
         self.optional_deletions = Counter()
-        self.no_alloc_rsps = Counter()
-        self.no_alloc_events = Counter()
+        self.suspect_deletions = 0
         self.counters = Counter()
 
 
 class Maintenance:
     """The deletion, suspect and counter rules of every slice, beside the cache model.
 
-    The cache model calls ``event``, ``no_alloc_response`` and ``finish``. Tests
+    The cache model calls ``event`` and ``finish``. Tests
     call ``command`` when they write a maintenance command, ``response`` with every
     response that they read, and ``counter_written`` when they load a counter.
     ``flag(check, ok, slice, line, text)`` reports a finding.
@@ -230,17 +232,26 @@ class Maintenance:
         err = event["err"]
         cycle = model.cycle if model.cycle is not None else model.now
         place = (event["err_set"], event["err_way"])
+        if err in (Err.TAG_CORRECTED, Err.DATA_CORRECTED, Err.TAG_FATAL, Err.DATA_POISONED):
+            marked = place[0] not in state.map.bad and state.map.deleted(*place)
+            self.flag("error-log", not marked or place in state.fatal_pending,
+                      slice_index, None, f"{Err(err).name} reported for deleted set {place[0]} "
+                      f"way {place[1]}")
         if err in SUSPECT_ERRORS:
             outcome = state.suspect.error(cycle, *place)
             if outcome == "delete":
                 state.expected_deletions[place] += 1
+                state.suspect_pending.add(place)
+                model.injected[Err.SUSPECT_DELETE] += 1
             elif outcome == "overflow":
                 model.injected[Err.SUSPECT_FULL] += 1
             elif outcome == "either":
                 state.optional_deletions[place] += 1
                 model.injected[Err.SUSPECT_FULL] += 1
-        elif err == Err.TAG_FATAL:
-            state.fatal_tags.add(place)
+                model.injected[Err.SUSPECT_DELETE] += 1
+        elif err == Err.TAG_FATAL and place not in state.fatal_pending:
+            state.fatal_pending.add(place)
+            state.lost.add(place)
             state.expected_deletions[place] += 1
         elif err == Err.MAP_FATAL:
             state.map.fatal(event["err_set"])
@@ -251,6 +262,8 @@ class Maintenance:
             self._no_alloc_event(slice_index, event)
         elif kind == EventKind.COMMIT:
             self._count_commit(slice_index, event)
+            # A request that held the bad entry writes it again, so its deletion is an ordinary one
+            state.lost.discard((event["set"], event["way"]))
         self.sync_deleted(model, slice_index)
 
     def _deleted(self, model, slice_index, place):
@@ -263,8 +276,15 @@ class Maintenance:
                 return
         if state.expected_deletions[place] > 0:
             state.expected_deletions[place] -= 1
-            if place not in state.fatal_tags:
-                state.map.delete(*place)
+            state.map.delete(*place)
+            if place in state.fatal_pending:
+                state.fatal_pending.discard(place)
+                if place in state.lost:
+                    state.lost.discard(place)
+                    state.lost_deleted.add(place)
+            if place in state.suspect_pending:
+                state.suspect_pending.discard(place)
+                state.suspect_deletions += 1
             return
         if state.optional_deletions[place] > 0:
             state.optional_deletions[place] -= 1
@@ -277,7 +297,7 @@ class Maintenance:
     def sync_deleted(self, model, slice_index):
         """Give the cache model every entry that may not be allocated now."""
         state = self.slices[slice_index]
-        deleted = set(state.fatal_tags)
+        deleted = set()
         for set_index, row in state.map.rows.items():
             for way in range(self.build.ways):
                 if (row >> way) & 1:
@@ -289,28 +309,20 @@ class Maintenance:
 
     def _restored(self, model, slice_index, set_index, way):
         state = self.slices[slice_index]
-        if (set_index, way) not in state.fatal_tags and not state.map.deleted(set_index, way):
+        state.lost_deleted.discard((set_index, way))
+        if not state.map.deleted(set_index, way):
             model.slices[slice_index].deleted.discard((set_index, way))
 
     def is_fatal(self, slice_index, place):
-        return place in self.slices[slice_index].fatal_tags
+        """True when a deleted entry's line was lost with an uncorrectable tag."""
+        return place in self.slices[slice_index].lost_deleted
 
-    # No-allocate reads and counters
-
-    def no_alloc_response(self, slice_index, request, tracker):
-        """A core read answered with no_alloc, to pair with its EvNoAlloc."""
-        key = (tracker, int(request.opcode), request.part, request.line)
-        self.slices[slice_index].no_alloc_rsps[key] += 1
+    # Counters
 
     def _no_alloc_event(self, slice_index, event):
         state = self.slices[slice_index]
         opcode = event["opcode"]
         if opcode in READS:
-            self.flag("outcome", event["line_part"] == event["req_part"], slice_index,
-                      event["line_addr"], f"EvNoAlloc of a core read charges partition "
-                      f"{event['line_part']}, the request's partition is {event['req_part']}")
-            key = (event["tracker"], opcode, event["req_part"], event["line_addr"])
-            state.no_alloc_events[key] += 1
             state.counters[(event["req_part"], "misses")] += 1
         elif opcode == ReqOp.IO_WRITE:
             state.counters[(event["line_part"], "stash_memory")] += 1
@@ -365,6 +377,12 @@ class Maintenance:
         state.waiting -= 1
         name = ("delete", "tag read", "map read", "restore")[command.op]
         where = f"{name} of set {command.set_index} way {command.way}"
+        if command.way >= self.build.ways:
+            expected = RSP_NOT_SERVED | command_word(command.op, command.set_index, command.way)
+            self.flag("maintenance", word == expected, slice_index, None,
+                      f"{where} beyond the {self.build.ways} ways answered {word:#018x}, "
+                      f"expected {expected:#018x}")
+            return command
         if not self.flag("maintenance", not word & RSP_NOT_SERVED, slice_index, None,
                          f"{where} answered NOT_SERVED ({word:#018x})"):
             return command
@@ -406,9 +424,13 @@ class Maintenance:
         state = self.slices[slice_index]
         place = (set_index, way)
         deleted = state.map.deleted(set_index, way)
-        if place in state.fatal_tags:
+        if place in state.fatal_pending:
             return (tag_word(False, uncorrectable=True),
                     RSP_NOT_SERVED | RSP_DONE | (1 << TAG_UNCORRECTABLE))
+        if place in state.lost_deleted:
+            # The deletion may leave the bad codeword in place, since a deleted way is not checked
+            return (tag_word(False, deleted=deleted),
+                    RSP_NOT_SERVED | RSP_DONE | (1 << TAG_DELETED))
         entry = model.slices[slice_index].entry(set_index, way)
         fixed = RSP_NOT_SERVED | RSP_DONE | (1 << TAG_VALID) | (1 << TAG_UNCORRECTABLE)
         if set_index not in state.map.bad:
@@ -437,16 +459,14 @@ class Maintenance:
                     self.flag("maintenance", command.deleted_seen, index, None,
                               f"deletion of set {command.set_index} way {command.way} never "
                               f"reported EvDeleted")
-            pairs = set(state.no_alloc_rsps) | set(state.no_alloc_events)
-            for key in pairs:
-                tracker, opcode, part, line = key
-                responses, events = state.no_alloc_rsps[key], state.no_alloc_events[key]
-                self.flag("outcome", responses == events, index, line,
-                          f"{CoreOp(opcode).name} of partition {part} on tracker {tracker}: "
-                          f"{responses} no_alloc responses, {events} EvNoAlloc events")
         if not any(state.suspect.ambiguous for state in self.slices):
             seen = model.seen_errors[Err.SUSPECT_FULL]
             overflow = sum(state.suspect.overflow for state in self.slices)
             self.flag("error-log", seen == overflow, None, None,
                       f"ErrSuspectFull reported {seen} times, the suspect tables overflowed "
                       f"{overflow} times")
+            seen = model.seen_errors[Err.SUSPECT_DELETE]
+            deletions = sum(state.suspect_deletions for state in self.slices)
+            self.flag("error-log", seen == deletions, None, None,
+                      f"ErrSuspectDelete reported {seen} times for {deletions} deletions by the "
+                      f"suspect tables")
