@@ -708,7 +708,8 @@ async def counters_under_way_mask_changes(dut):
     """Random traffic of four partitions while their way masks change: counters match the model."""
     env = await start(dut, 519, "counters_masks", core_part=[0, 0, 1, 1, 2, 2, 3, 3],
                       max_lines={1: 40, 3: 24})
-    lines = [line_in(number % SLICES, 700 + number % 6, number // 12) for number in range(72)]
+    lines = [line_in(slice_index, 700 + set_offset, number) for slice_index in range(SLICES)
+             for set_offset in range(3) for number in range(16)]
     env.prefill(lines)
     env.traffic = Traffic(lines, activity=0.2)
     masks = [{0: 0x0F, 1: 0xF0, 2: 0x3C, 3: 0xFF}, {0: 0xF0, 1: 0x0F, 2: 0xC3, 3: 0x01},
