@@ -3,9 +3,10 @@
 import pytest
 
 from kls_model import CoreOp, DataResp, DirMode, Err, EventKind, Violation, encode
+from kls_model.cache import Entry
 from kls_model.maintenance import (RSP_DONE, RSP_NOT_SERVED, WINDOW_MAX, WINDOW_MIN,
-                                   DeletionMap, SuspectTable, command_word, decode_tag,
-                                   map_word, tag_word)
+                                   DeletionMap, SuspectTable, background_victim, command_word,
+                                   decode_tag, map_word, tag_word)
 from model_bench import Bench
 from test_model_flows import LINE, OTHER
 
@@ -478,3 +479,16 @@ def test_no_alloc_event_charges_other_partition():
     flagged("payload", bench.model.event, 0, encode("event", {
         "kind": EventKind.NO_ALLOC, "opcode": CoreOp.READ_SHARED, "req_part": 2, "tracker": 4,
         "set": SET, "line_addr": LINE, "line_part": 1}, bench.build))
+
+
+# Background eviction at the maximum
+
+def test_background_victim():
+    print("the lowest way with an own valid line outside the mask that no request uses")
+    entries = {(9, way): Entry(True, 0x100 + way, part) for way, part in
+               ((0, 1), (2, 0), (3, 0), (5, 0), (6, 0))}
+    entries[(9, 1)] = Entry(False, 0, 0)
+    assert background_victim(entries, 9, 0, 0xF0, 8) == 2
+    assert background_victim(entries, 9, 0, 0xF0, 8, busy={2}) == 3
+    assert background_victim(entries, 9, 0, 0xFC, 8) is None
+    assert background_victim(entries, 9, 1, 0xFE, 8) == 0

@@ -15,7 +15,7 @@ from env.build import CLOCK_NS  # noqa: E402
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from kls_model.maintenance import (OP_DELETE, OP_READ_MAP, OP_READ_TAG, OP_RESTORE, WINDOW_MAX,  # noqa: E402
-                                   WINDOW_MIN, decode_tag)
+                                   background_victim, decode_tag)
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -680,8 +680,8 @@ async def background_eviction_at_maximum(dut):
     await env.run(1, RS, own[1])
     await settle(env)
     way_of = {line: place_of(env, line)[2] for line in own}
-    lowest = min(way_of.values())
     env.log.info("partition 0 holds ways %s of set %d", sorted(way_of.values()), set_index)
+    lowest = background_victim(model(env).slices[0].entries, set_index, 0, 0xF0, WAYS)
     await env.regs.set_partition(0, way_mask=0xF0)
     env.model.call("config_settled")
     since = env.cycle

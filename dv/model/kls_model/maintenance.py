@@ -80,6 +80,21 @@ def map_word(ways, uncorrectable=False):
     return RSP_DONE | (ways & 0xFFFF) | (int(uncorrectable) << MAP_UNCORRECTABLE)
 
 
+def background_victim(entries, set_index, part, way_mask, ways, busy=()):
+    """Way that the background eviction at the maximum takes, or None.
+
+    That is the lowest-numbered way of the set holding a valid line of the
+    partition outside its way mask, among the ways no request uses (``busy``).
+    ``entries`` maps (set, way) to the shadow entries of one slice.
+    """
+    for way in range(ways):
+        entry = entries.get((set_index, way))
+        if (entry is not None and entry.valid and entry.part == part
+                and not (way_mask >> way) & 1 and way not in busy):
+            return way
+    return None
+
+
 @dataclass
 class SuspectEntry:
     set_index: int
