@@ -314,12 +314,15 @@ def test_uncorrectable_tag_rewritten_by_holder():
 
 
 def test_error_of_deleted_way():
+    print("a report of a deleted way may trail its EvDeleted by the report latency only")
     bench = started()
     model = bench.model
     model.maint_command(0, 0, SET, 6)
+    model.cycle = 1000
     bench.deleted(SET, 6)
-    model.expect_error(Err.TAG_CORRECTED)
-    flagged("error-log", error, bench, Err.TAG_CORRECTED, SET, 6)
+    model.expect_error(Err.TAG_CORRECTED, 2)
+    error(bench, Err.TAG_CORRECTED, SET, 6, cycle=1010)
+    flagged("error-log", error, bench, Err.TAG_CORRECTED, SET, 6, cycle=1017)
 
 
 def test_way_beyond_build():

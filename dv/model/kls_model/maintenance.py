@@ -11,6 +11,10 @@ WINDOW_MAX = (1 << 20) + (1 << 16)
 SUSPECT_ERRORS = (Err.TAG_CORRECTED, Err.DATA_CORRECTED, Err.POOL_CORRECTED)
 MAINT_QUEUE = 4
 
+# Cycles after an EvDeleted in which a report of the entry may still leave the error queue:
+# six pipeline stages and eight queued reports, with some margin
+REPORT_LATENCY = 16
+
 OP_DELETE = 0
 OP_READ_TAG = 1
 OP_READ_MAP = 2
@@ -223,6 +227,7 @@ class SliceMaintenance:
         self.expected_deletions = Counter()
         self.optional_deletions = Counter()
         self.suspect_deletions = 0
+        self.deleted_at = {}
         self.counters = Counter()
 
 
@@ -249,7 +254,8 @@ class Maintenance:
         place = (event["err_set"], event["err_way"])
         if err in (Err.TAG_CORRECTED, Err.DATA_CORRECTED, Err.TAG_FATAL, Err.DATA_POISONED):
             marked = place[0] not in state.map.bad and state.map.deleted(*place)
-            self.flag("error-log", not marked or place in state.fatal_pending,
+            late = cycle - state.deleted_at.get(place, cycle) > REPORT_LATENCY
+            self.flag("error-log", not (marked and late) or place in state.fatal_pending,
                       slice_index, None, f"{Err(err).name} reported for deleted set {place[0]} "
                       f"way {place[1]}")
         if err in SUSPECT_ERRORS:
@@ -283,6 +289,7 @@ class Maintenance:
 
     def _deleted(self, model, slice_index, place):
         state = self.slices[slice_index]
+        state.deleted_at[place] = model.cycle if model.cycle is not None else model.now
         for command in state.commands:
             if (command.op == OP_DELETE and (command.set_index, command.way) == place
                     and not command.deleted_seen):
