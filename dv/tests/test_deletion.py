@@ -359,7 +359,13 @@ async def delete_with_tracker_and_back_invalidation(dut):
 
 @cocotb.test()
 async def deletion_waits_for_holder(dut):
-    """A deletion of a way whose read still awaits its CompAck completes only after it."""
+    """A deletion waits for the CompAck of a read that holds its way, and a later read waits for the deletion.
+
+    Core 0's ReadUnique holds the way until its CompAck, which the ring delays by
+    400 cycles. Core 1 reads the line after the deletion was sent, so it must wait
+    until the deletion is done and then miss, reading the line that the deletion
+    wrote to memory.
+    """
     env = await start(dut, 507, "delete_holder")
     line = line_in(0, 616, 0)
     env.prefill([line])
@@ -370,14 +376,21 @@ async def deletion_waits_for_holder(dut):
     await env.regs.send_maintenance(slice_index, OP_DELETE, set_index, way)
     sent = env.cycle
     env.delays["ack"] = (1, 10)
+    await env.cycles(30)
+    reads = env.memories[slice_index].read_lines
+    later = env.request(1, RS, line)
     word = await env.regs.collect_maintenance(slice_index)
+    await env.wait(later)
     deleted = events(env, slice_index, EventKind.DELETED, since=sent)
-    env.log.info("deletion answered %#018x; EvDeleted at %s, CompAck due at cycle %d", word,
-                 [event.cycle for event in deleted], txn.answered + 400)
+    env.log.info("deletion answered %#018x; EvDeleted at %s, CompAck due at cycle %d, later read answered at %d",
+                 word, [event.cycle for event in deleted], txn.answered + 400, later.answered)
     env.check(deleted, "no EvDeleted for the deleted entry")
     env.check(not deleted or deleted[0].cycle >= txn.answered + 400,
               "the entry was deleted before the CompAck of the read that holds it")
-    env.check(not env.cores[0].holds(line), "core 0 still holds the deleted line")
+    env.check(not deleted or later.answered > deleted[0].cycle,
+              "a read sent after the deletion was answered before the entry was deleted")
+    env.check(env.memories[slice_index].read_lines > reads, "the read after the deletion did not miss")
+    env.check(place_of(env, line) != (slice_index, set_index, way), "the line is back in the deleted way")
     await env.finish()
 
 
