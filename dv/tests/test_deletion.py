@@ -1,6 +1,5 @@
 """Line deletion, the suspect table, ECC errors, poison and partition counters"""
 
-import inspect
 import sys
 from pathlib import Path
 
@@ -11,6 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from env import PARTITIONS, SLICES, WAYS, CoreOp, DirMode, Env, Err, EventKind, Traffic, line_in  # noqa: E402
 from env.build import CLOCK_NS  # noqa: E402
+from env.inject import flip_data, flip_map, flip_tag  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
@@ -68,11 +68,6 @@ def events(env, slice_index, kind, since=0):
     return [event for event in env.ports[slice_index].event_log if event.kind == kind and event.cycle >= since]
 
 
-def fail_now(env, text):
-    env.check(False, text)
-    env.raise_errors()
-
-
 # Maintenance commands
 
 async def command(env, slice_index, op, set_index, way):
@@ -122,23 +117,11 @@ async def check_deleted_way_unused(env, slice_index, set_index, ways, count=12, 
 
 # Error injection
 
-def injector(env):
-    """The testbench's error injection hook."""
-    try:
-        from env import inject  # noqa: PLC0415
-    except ImportError as error:
-        fail_now(env, f"error injection is impossible: dv/env/inject.py cannot be imported ({error})")
-    return inject
-
-
-async def inject(env, name, *args, **kwargs):
+async def inject(env, hook, *args, **kwargs):
     """Flip between clock edges, so that no RAM write of the same cycle undoes the flip."""
-    hook = getattr(injector(env), name)
     await FallingEdge(env.dut.clk)
-    env.log.info("injecting %s%s %s at cycle %d", name, args, kwargs, env.cycle)
-    result = hook(env.dut, *args, **kwargs)
-    if inspect.isawaitable(result):
-        await result
+    env.log.info("injecting %s%s %s at cycle %d", hook.__name__, args, kwargs, env.cycle)
+    hook(env.dut, *args, **kwargs)
     await env.cycles(1)
 
 
@@ -473,7 +456,7 @@ async def suspect_three_errors_within_window(dut):
     slice_index, set_index, way = place_of(env, line)
     for number in range(3):
         model(env).expect_error(Err.TAG_CORRECTED)
-        await inject(env, "flip_tag", slice_index, set_index, way, bits=1)
+        await inject(env, flip_tag, slice_index, set_index, way, bits=1)
         await hit_for_tag_error(env, line, 1 + number)
         await wait_error(env, Err.TAG_CORRECTED, number + 1)
         await settle(env)
@@ -503,7 +486,7 @@ async def suspect_two_within_one_after_window(dut):
     first = None
     for number in range(2):
         model(env).expect_error(Err.DATA_CORRECTED)
-        await inject(env, "flip_data", slice_index, set_index, way, number, 2, bits=1)
+        await inject(env, flip_data, slice_index, set_index, way, number, 2, bits=1)
         await hit_for_tag_error(env, line, 1 + number)
         await wait_error(env, Err.DATA_CORRECTED, number + 1)
         first = first if first is not None else env.cycle
@@ -511,7 +494,7 @@ async def suspect_two_within_one_after_window(dut):
     await check_suspects(env, slice_index, "after two corrected errors")
     await idle(env, first + WINDOW_MAX + 1000 - env.cycle)
     model(env).expect_error(Err.DATA_CORRECTED)
-    await inject(env, "flip_data", slice_index, set_index, way, 3, 5, bits=1)
+    await inject(env, flip_data, slice_index, set_index, way, 3, 5, bits=1)
     await hit_for_tag_error(env, line, 3)
     await wait_error(env, Err.DATA_CORRECTED, 3)
     await settle(env)
@@ -536,7 +519,7 @@ async def suspect_table_overflow(dut):
     for number, line in enumerate(lines):
         slice_index, set_index, way = place_of(env, line)
         model(env).expect_error(Err.TAG_CORRECTED)
-        await inject(env, "flip_tag", slice_index, set_index, way, bits=1)
+        await inject(env, flip_tag, slice_index, set_index, way, bits=1)
         await hit_for_tag_error(env, line, number % 8)
         await wait_error(env, Err.TAG_CORRECTED, number + 1)
     await wait_error(env, Err.SUSPECT_FULL, 1)
@@ -565,7 +548,7 @@ async def uncorrectable_tag(dut):
     slice_index, set_index, way = place_of(env, line)
     occupancy = await env.regs.counter(slice_index, 0, "occupancy")
     model(env).expect_error(Err.TAG_FATAL, 8)
-    await inject(env, "flip_tag", slice_index, set_index, way, bits=2)
+    await inject(env, flip_tag, slice_index, set_index, way, bits=2)
     await env.run(1, EV, other)
     await env.run(2, RS, other)
     await wait_error(env, Err.TAG_FATAL, 1)
@@ -597,7 +580,7 @@ async def uncorrectable_map_row(dut):
     lines = [line_in(1, set_index, number) for number in range(3)]
     env.prefill(lines)
     model(env).expect_error(Err.MAP_FATAL, 4)
-    await inject(env, "flip_map", 1, set_index, bits=2)
+    await inject(env, flip_map, 1, set_index, bits=2)
     txn = await env.run(0, RS, lines[0])
     await wait_error(env, Err.MAP_FATAL, 1)
     env.check(txn.no_alloc, "a miss in a set with an uncorrectable map row allocated")
@@ -623,7 +606,7 @@ async def corrected_data_written_back(dut):
     await settle(env)
     slice_index, set_index, way = place_of(env, line)
     model(env).expect_error(Err.DATA_CORRECTED)
-    await inject(env, "flip_data", slice_index, set_index, way, 1, 3, bits=1)
+    await inject(env, flip_data, slice_index, set_index, way, 1, 3, bits=1)
     await env.run(1, RS, line)
     await wait_error(env, Err.DATA_CORRECTED, 1)
     await env.run(1, EV, line)
@@ -648,7 +631,7 @@ async def poison_in_slice_and_memory(dut):
     slice_index, _, way = place_of(env, line)
     env.check(way == 1, f"line placed in way {way}, way 1 expected")
     model(env).expect_error(Err.DATA_POISONED, 4)
-    await inject(env, "flip_data", slice_index, set_index, way, 2, 0, bits=2)
+    await inject(env, flip_data, slice_index, set_index, way, 2, 0, bits=2)
     model(env).golden.poison(line, 0b0100)
     env.expected_poison[line] = 0b0100
     txn = await env.run(5, RS, line)
