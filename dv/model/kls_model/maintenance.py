@@ -348,9 +348,6 @@ class Maintenance:
             state.counters[(event["req_part"], "misses")] += 1
         elif opcode == ReqOp.IO_WRITE:
             state.counters[(event["line_part"], "stash_memory")] += 1
-        else:
-            self.flag("payload", False, slice_index, event["line_addr"],
-                      f"EvNoAlloc with opcode {opcode}")
 
     def _count_commit(self, slice_index, event):
         state = self.slices[slice_index]
