@@ -259,12 +259,13 @@ def test_uncorrectable_tag_keeps_occupancy():
     bench.req(0, 2, CoreOp.EVICT, LINE)
     bench.commit(LINE, 4, tracker=2, opcode=CoreOp.EVICT)
     bench.rsp(0, 2, 2, 2)
-    model.expect_error(Err.TAG_FATAL, 2)
-    error(bench, Err.TAG_FATAL, SET, 4)
-    error(bench, Err.TAG_FATAL, SET, 4)
+    model.expect_error(Err.TAG_FATAL, 3)
+    error(bench, Err.TAG_FATAL, SET, 4, cycle=100)
+    error(bench, Err.TAG_FATAL, SET, 4, cycle=104)
     model.maint_command(0, 1, SET, 4)
     model.maint_response(0, tag_word(False, uncorrectable=True))
     bench.deleted(SET, 4)
+    error(bench, Err.TAG_FATAL, SET, 4, cycle=110)
     assert model.occupancy(0, 0) == 1
     assert not model.dir_state(LINE).present
     model.maint_command(0, 1, SET, 4)

@@ -252,9 +252,9 @@ class Maintenance:
         err = event["err"]
         cycle = model.cycle if model.cycle is not None else model.now
         place = (event["err_set"], event["err_way"])
+        marked = place[0] not in state.map.bad and state.map.deleted(*place)
+        late = cycle - state.deleted_at.get(place, cycle) > REPORT_LATENCY
         if err in (Err.TAG_CORRECTED, Err.DATA_CORRECTED, Err.TAG_FATAL, Err.DATA_POISONED):
-            marked = place[0] not in state.map.bad and state.map.deleted(*place)
-            late = cycle - state.deleted_at.get(place, cycle) > REPORT_LATENCY
             self.flag("error-log", not (marked and late) or place in state.fatal_pending,
                       slice_index, None, f"{Err(err).name} reported for deleted set {place[0]} "
                       f"way {place[1]}")
@@ -270,7 +270,7 @@ class Maintenance:
                 state.optional_deletions[place] += 1
                 model.injected[Err.SUSPECT_FULL] += 1
                 model.injected[Err.SUSPECT_DELETE] += 1
-        elif err == Err.TAG_FATAL and place not in state.fatal_pending:
+        elif err == Err.TAG_FATAL and place not in state.fatal_pending and not marked:
             state.fatal_pending.add(place)
             state.lost.add(place)
             state.expected_deletions[place] += 1
