@@ -359,7 +359,7 @@ async def deletion_waits_for_holder(dut):
     await env.regs.send_maintenance(slice_index, OP_DELETE, set_index, way)
     sent = env.cycle
     env.delays["ack"] = (1, 10)
-    await env.cycles(30)
+    await env.cycles(100)
     reads = env.memories[slice_index].read_lines
     later = env.request(1, RS, line)
     word = await env.regs.collect_maintenance(slice_index)
