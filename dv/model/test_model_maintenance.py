@@ -349,6 +349,19 @@ def test_uncorrectable_map_row_blocks_the_set():
             alloc=1)
 
 
+def test_line_stays_under_uncorrectable_map_row():
+    print("a line already in a set whose map row goes bad may still be committed in place")
+    bench = started()
+    model = bench.model
+    owned(bench, 0, way=2)
+    model.expect_error(Err.MAP_FATAL)
+    error(bench, Err.MAP_FATAL, SET, 0)
+    bench.req(0, 2, CoreOp.EVICT, LINE)
+    bench.commit(LINE, 2, tracker=2, opcode=CoreOp.EVICT)
+    bench.rsp(0, 2, 2, 2)
+    assert model.finish() == []
+
+
 def test_restore_rewrites_uncorrectable_row():
     bench = started()
     model = bench.model

@@ -1154,10 +1154,12 @@ class CacheModel:
             elsewhere = state.where.get(new.line)
             self._check("outcome", elsewhere is None or elsewhere == place, slice_index, line,
                         f"line in way {way} and in way {elsewhere[1] if elsewhere else 0}")
-            self._check("deleted", place not in state.deleted, slice_index, line,
-                        f"deleted entry set {set_index} way {way} holds a line")
         # Check an allocation against the partition rules
         placed = new.valid and (not old.valid or old.line != new.line)
+        if placed:
+            # A line that a bad map row found in its way stays, and only a new line is flagged
+            self._check("deleted", place not in state.deleted, slice_index, line,
+                        f"deleted entry set {set_index} way {way} holds a line")
         if placed:
             self._check("payload", event["alloc"] == 1 and event["hit"] == 0, slice_index, line,
                         f"new line in way {way} reported with alloc {event['alloc']} "
