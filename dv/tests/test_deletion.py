@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from env import PARTITIONS, SLICES, WAYS, CoreOp, DirMode, Env, Err, EventKind, Traffic, line_in  # noqa: E402
 from env.build import CLOCK_NS  # noqa: E402
-from env.inject import flip_data, flip_map, flip_tag  # noqa: E402
+from env.inject import flip_data, flip_map, flip_pool, flip_tag  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
@@ -503,6 +503,33 @@ async def suspect_two_within_one_after_window(dut):
     env.check(not events(env, slice_index, EventKind.DELETED), "the entry was deleted by an error after the window")
     await check_suspects(env, slice_index, "after the third error")
     env.check(place_of(env, line) is not None, "the line left the slice")
+    await env.finish()
+
+
+@cocotb.test()
+async def suspect_pool_error_names_tag_way(dut):
+    """A corrected pool vector is recorded at the set and way of the tag entry that points at it."""
+    env = await start(dut, 521, "suspect_pool")
+    line = line_in(0, 632, 0)
+    env.prefill([line])
+    await env.run(0, RS, line)
+    await env.run(5, RS, line)
+    await settle(env)
+    state = model(env).dir_state(line)
+    env.log.info("directory of the shared line: %s", state)
+    env.check(state.mode == DirMode.POOL, f"the line is under {state}, a pool pointer was expected")
+    env.raise_errors()
+    slice_index, set_index, way = place_of(env, line)
+    model(env).expect_error(Err.POOL_CORRECTED)
+    await inject(env, flip_pool, slice_index, state.payload, bits=1)
+    await env.run(2, RS, line)
+    await wait_error(env, Err.POOL_CORRECTED, 1)
+    event = env.errors_seen(Err.POOL_CORRECTED)[0]
+    env.check((event.err_set, event.err_way) == (set_index, way),
+              f"ErrPoolCorrected names set {event.err_set} way {event.err_way}, the tag entry is at set "
+              f"{set_index} way {way}")
+    await settle(env)
+    await check_suspects(env, slice_index, "after the corrected pool error")
     await env.finish()
 
 
