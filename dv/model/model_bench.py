@@ -48,12 +48,6 @@ class Bench:
         self.model.event(s, encode("event", {"kind": EventKind.DELETED, "set": set_index,
                                              "way": way}, self.build))
 
-    def no_alloc(self, line, tracker, opcode, req_part=0, line_part=0, s=0):
-        self.model.event(s, encode("event", {
-            "kind": EventKind.NO_ALLOC, "opcode": opcode, "req_part": req_part,
-            "tracker": tracker, "set": self.build.set_of(line), "line_addr": line,
-            "line_part": line_part}, self.build))
-
     def data(self, core, txn, tracker, resp, line, data=None, no_alloc=0, poison=None, s=0):
         golden_data, golden_poison = self.model.golden.current(line)
         self.model.core_data(s, encode("core_data", {

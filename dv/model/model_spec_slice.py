@@ -645,10 +645,6 @@ class SpecSlice:
             value = yield from self.read_memory(tracker, line)
             if request.opcode == CoreOp.READ_SHARED:
                 resp = DataResp.DATA_SHARED
-            self.model.event(0, {"kind": EventKind.NO_ALLOC, "tracker": tracker,
-                                 "opcode": request.opcode, "req_part": request.part,
-                                 "set": set_index, "line_addr": line,
-                                 "line_part": request.part})
             self.send_data(core, request, resp, value, no_alloc=1)
             yield from self.wait(lambda: request.compack is not None)
             kind, data = request.compack
