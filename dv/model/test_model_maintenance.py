@@ -469,13 +469,11 @@ def test_counters_from_events():
     model.set_partition(2, way_mask=0)
     model.config_settled()
     bench.req(4, 1, CoreOp.READ_SHARED, OTHER, part=2)
-    bench.no_alloc(OTHER, 4, CoreOp.READ_SHARED, req_part=2, line_part=2)
     bench.data(4, 1, 4, DataResp.DATA_SHARED, OTHER, no_alloc=1)
     bench.compack(4, 4)
     assert model.counter(0, 2, "misses") == 1
     model.counter_written(0, 2, "misses", 0xFFFFFFFF)
     bench.req(4, 2, CoreOp.READ_SHARED, OTHER, part=2)
-    bench.no_alloc(OTHER, 4, CoreOp.READ_SHARED, req_part=2, line_part=2)
     bench.data(4, 2, 4, DataResp.DATA_SHARED, OTHER, no_alloc=1)
     bench.compack(4, 4)
     assert model.counter(0, 2, "misses") == 0
@@ -488,7 +486,7 @@ def test_no_alloc_without_event():
     model.set_partition(2, way_mask=0)
     model.config_settled()
     bench.req(4, 1, CoreOp.READ_SHARED, OTHER, part=2)
-    flagged("event", bench.data, 4, 1, 4, DataResp.DATA_SHARED, OTHER, no_alloc=1)
+    flagged("event", bench.data, 4, 1, 4, DataResp.DATA_SHARED, OTHER, no_alloc=1, event=False)
 
 
 def test_no_alloc_event_charges_other_partition():
