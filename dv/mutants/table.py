@@ -25,6 +25,7 @@ UNITS = {
     "line_buf": ["rtl/kls_line_buf.sv"],
     "mem_port": ["rtl/kls_mem_port.sv", "rtl/kls_wb_buffer.sv"],
     "directory": ["rtl/kls_directory.sv"],
+    "pool": ["rtl/kls_pool.sv", "rtl/kls_pool_credit.sv", "rtl/kls_pool_port.sv"],
     "rsp_out": ["rtl/kls_rsp_out.sv"],
     "delete": ["rtl/kls_delete.sv"],
     "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv"],
