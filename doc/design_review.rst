@@ -237,7 +237,7 @@ The sharer pool changed the directory, the admission path and the tag pipeline, 
      - An Evict frees the last pool entry of a partition at S3. A ReadShared admitted in the next cycle gets no credit, although the specification counted the freed entry from the cycle after the commit.
      - specification gap
      - The specification counts freed entries and returned credits from the second cycle after the commit, which keeps the credit arithmetic off S3.
-     - interface specification, Directory; no test yet checks the cycle
+     - interface specification, Directory; the ``credit timing`` phase of the pool unit testbench (``dir_pool``, ``dir_pool_full``), for a freed entry and a returned credit at the quota and at a full pool
    * - P2
      - Software lowers a partition's pool quota to 0. A ReadShared admitted one or two cycles later still gets a credit and takes an entry, so the partition holds one entry more than its new quota.
      - quota violation (transient)

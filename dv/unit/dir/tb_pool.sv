@@ -693,6 +693,189 @@ module tb_pool #(
     end
   endtask
 
+  // Credit timing after a pass commits
+  // The tag pipeline decides a free or a credit return at the S3 commit and drives it to the
+  // units from S4, one cycle later. Expected grants come from the rule that such an entry or
+  // credit counts for new credits from the second cycle after the commit.
+  localparam int unsigned CommitToUnit = 1;
+  localparam int unsigned CountFromCommit = 2;
+
+  typedef enum int unsigned {
+    PassNone,
+    PassFree,
+    PassReturn
+  } pass_e;
+
+  int unsigned timing_quota;
+  int unsigned timing_use;
+  int unsigned timing_spare;
+  int unsigned timing_release_due[$];
+  int unsigned timing_entries[$];
+  int unsigned timing_credit_cycles[$];
+  pass_e timing_pass_queue[$];
+  int unsigned timing_pass_due[$];
+  int unsigned timing_grant_cycle;
+  int unsigned timing_grants;
+  int unsigned timing_seen_cycle;
+  int unsigned timing_seen;
+  int unsigned timing_freed;
+
+  function automatic bit timing_expect_grant();
+    return timing_use < timing_quota && timing_spare != 0;
+  endfunction
+
+  // Drive one cycle of the phase and check its grant
+  task automatic timing_cycle(bit want_credit, pass_e commit_pass, bit convert_credit);
+    bit expect_grant;
+    pass_e unit_pass;
+    int unsigned taken_index;
+
+    // Count the releases that are due from this cycle
+    while (timing_release_due.size() != 0 && timing_release_due[0] <= cycle) begin
+      void'(timing_release_due.pop_front());
+      timing_use--;
+      timing_spare++;
+    end
+
+    // Idle inputs
+    request = 1'b0;
+    request_part = '0;
+    give_back = 1'b0;
+    give_back_part = '0;
+    convert = 1'b0;
+    convert_part = '0;
+    take = 1'b0;
+    free = 1'b0;
+    free_index = '0;
+    free_part = '0;
+    read = 1'b0;
+    write = 1'b0;
+
+    // A pass that committed earlier reaches the units at S4
+    if (commit_pass != PassNone) begin
+      timing_pass_queue.push_back(commit_pass);
+      timing_pass_due.push_back(cycle + CommitToUnit);
+      timing_release_due.push_back(cycle + CountFromCommit);
+    end
+    unit_pass = PassNone;
+    if (timing_pass_due.size() != 0 && timing_pass_due[0] == cycle) begin
+      void'(timing_pass_due.pop_front());
+      unit_pass = timing_pass_queue.pop_front();
+    end
+    if (unit_pass == PassFree) begin
+      free = 1'b1;
+      free_index = index_t'(timing_entries.pop_front());
+    end else if (unit_pass == PassReturn) begin
+      give_back = 1'b1;
+      void'(timing_credit_cycles.pop_front());
+    end
+
+    // Convert the oldest credit with the ready index
+    if (convert_credit) begin
+      if (timing_credit_cycles.size() == 0 || cycle < timing_credit_cycles[0] + MinCreditAge) begin
+        fail("credit timing: no credit old enough to convert");
+      end else if (take_valid !== 1'b1) begin
+        fail($sformatf(
+             "credit timing: no index ready for the credit granted at cycle %0d",
+             timing_credit_cycles[0]
+             ));
+      end else begin
+        void'(timing_credit_cycles.pop_front());
+        convert = 1'b1;
+        take = 1'b1;
+        taken_index = take_index;
+        timing_entries.push_back(taken_index);
+      end
+    end
+
+    request = want_credit;
+    #1;
+    expect_grant = want_credit && timing_expect_grant();
+    checks++;
+    if (grant !== expect_grant) begin
+      fail($sformatf(
+           "credit timing: grant %b, expected %b (use %0d of quota %0d, spare %0d)",
+           grant,
+           expect_grant,
+           timing_use,
+           timing_quota,
+           timing_spare
+           ));
+    end
+    if (grant === 1'b1) begin
+      timing_seen++;
+      timing_seen_cycle = cycle;
+    end
+    if (expect_grant) begin
+      timing_use++;
+      timing_spare--;
+      timing_grants++;
+      timing_grant_cycle = cycle;
+      timing_credit_cycles.push_back(cycle);
+    end
+
+    @(posedge clk);
+    #1;
+    @(negedge clk);
+  endtask
+
+  // Request in every cycle around one commit and expect the grant in exactly one of them
+  // With convert_new set, the new credit is converted at its earliest cycle, where the index in
+  // expect_index (if any) must be the one ready.
+  task automatic timing_window(pass_e commit_pass, string what, bit convert_new = 1'b0,
+                               int expect_index = -1);
+    int unsigned commit_cycle;
+    int unsigned grants_before;
+    int unsigned seen_before;
+    bit convert_now;
+
+    grants_before = timing_grants;
+    seen_before   = timing_seen;
+    timing_cycle(1'b1, PassNone, 1'b0);
+    commit_cycle = cycle;
+    timing_cycle(1'b1, commit_pass, 1'b0);
+    repeat (CountFromCommit + MinCreditAge) begin
+      convert_now = convert_new && timing_grants != grants_before &&
+          cycle == timing_grant_cycle + MinCreditAge;
+      if (convert_now && expect_index >= 0) begin
+        checks++;
+        if (take_valid !== 1'b1 || take_index !== index_t'(expect_index)) begin
+          fail($sformatf(
+               "credit timing: ready index %0d (valid %b), expected the freed index %0d",
+               take_index,
+               take_valid,
+               expect_index
+               ));
+        end
+      end
+      timing_cycle(1'b1, PassNone, convert_now);
+    end
+    require(timing_seen == seen_before + 1 && timing_seen_cycle == commit_cycle + CountFromCommit,
+            $sformatf(
+            "credit timing: %s committed at cycle %0d gave %0d grants, the last at cycle %0d",
+            what,
+            commit_cycle,
+            timing_seen - seen_before,
+            timing_seen_cycle
+            ));
+    $display("tb_pool: %s committed at cycle %0d, %0d new credit, at cycle %0d", what,
+             commit_cycle, timing_seen - seen_before, timing_seen_cycle);
+  endtask
+
+  // Let the credits age and settle
+  task automatic timing_idle(int unsigned cycles);
+    repeat (cycles) timing_cycle(1'b0, PassNone, 1'b0);
+  endtask
+
+  task automatic timing_set_quota(int unsigned value);
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      quota[part] = '0;
+    end
+    quota[0] = quota_t'(value);
+    timing_quota = value;
+    timing_idle(3);
+  endtask
+
   initial begin
     int unsigned seed;
     knobs_t fill;
@@ -868,6 +1051,54 @@ module tb_pool #(
     require(free_count === CountWidth'(Entries) && held === '0,
             "drained pool does not show every entry free");
     report("drain");
+
+    // Credit timing at the quota, then at a full pool
+    $display("tb_pool: credit timing after a pass commits");
+    timing_use = 0;
+    timing_spare = Entries;
+    timing_grants = 0;
+    timing_seen = 0;
+    timing_set_quota(1);
+    timing_cycle(1'b1, PassNone, 1'b0);
+    timing_idle(MinCreditAge - 1);
+    timing_cycle(1'b0, PassNone, 1'b1);
+    timing_window(PassFree, "entry at the quota freed");
+    timing_idle(2);
+    timing_window(PassReturn, "credit at the quota returned");
+    timing_cycle(1'b0, PassReturn, 1'b0);
+    timing_idle(CountFromCommit + 1);
+    require(timing_use == 0 && held === '0 && timing_entries.size() == 0,
+            "credit timing: quota case did not drain");
+
+    timing_set_quota(Entries);
+    while (timing_entries.size() + timing_credit_cycles.size() < Entries) begin
+      timing_cycle(
+          1'b1, PassNone,
+          timing_credit_cycles.size() != 0 && cycle >= timing_credit_cycles[0] + MinCreditAge);
+    end
+    while (timing_credit_cycles.size() != 0) begin
+      timing_cycle(1'b0, PassNone, cycle >= timing_credit_cycles[0] + MinCreditAge);
+    end
+    require(free_count === '0 && take_valid === 1'b0 && available[0] === 1'b0,
+            "credit timing: pool not full");
+    timing_window(PassFree, "entry of a full pool freed", 1'b1, int'(timing_entries[0]));
+    timing_freed = timing_entries[0];
+    timing_cycle(1'b0, PassFree, 1'b0);
+    timing_idle(CountFromCommit - 1);
+    timing_cycle(1'b1, PassNone, 1'b0);
+    timing_idle(1);
+    timing_window(PassReturn, "credit of a full pool returned", 1'b1, int'(timing_freed));
+    require(timing_seen == Entries + 6, $sformatf("credit timing: %0d grants", timing_seen));
+
+    // Free every entry
+    while (timing_entries.size() != 0) begin
+      timing_cycle(1'b0, timing_entries.size() > timing_pass_queue.size() ? PassFree : PassNone,
+                   1'b0);
+    end
+    timing_idle(CountFromCommit + 2);
+    require(free_count === CountWidth'(Entries) && held === '0 && available[0] === 1'b1,
+            "credit timing: pool not free after the phase");
+    report("credit timing");
 
     // Every scenario must have been reached
     $display(
