@@ -1,4 +1,6 @@
 // Error report queue testbench
+`include "kls_unit.svh"
+
 module tb_err_queue;
 
   localparam int unsigned Sources = kls_pkg::ErrSources;
@@ -15,18 +17,7 @@ module tb_err_queue;
   } report_t;
 
   // Clock, reset and cycle count
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_err_queue: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_CLOCK("tb_err_queue", 5, WatchdogCycles)
 
   // Device under test
   logic    [  Sources-1:0] report_valid;
@@ -50,11 +41,7 @@ module tb_err_queue;
   );
 
   // Check bookkeeping
-  int unsigned     errors = 0;
-  int unsigned     cases_passed = 0;
-  int unsigned     cases_failed = 0;
-  int unsigned     case_errors;
-  string           case_name;
+  `KLS_UNIT_CASES("tb_err_queue", 30, cycle)
 
   // Reference model: a queue of at most Depth reports that sends its oldest in every cycle
   report_t         model_queue           [      $];
@@ -71,33 +58,6 @@ module tb_err_queue;
   int unsigned     drop_cycles = 0;
   int unsigned     sequence_next         [Sources];
   int unsigned     sequence_sent         [Sources] [$];
-
-  // Report a failed check
-  function automatic void check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors <= 30) begin
-        $display("tb_err_queue: ERROR at cycle %0d in %s: %s", cycle, case_name, message);
-      end
-    end
-  endfunction
-
-  // Start and end a test case
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("tb_err_queue: case %s", name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      cases_passed++;
-      $display("tb_err_queue: case %s passed", case_name);
-    end else begin
-      cases_failed++;
-      $display("tb_err_queue: case %s FAILED with %0d errors", case_name, errors - case_errors);
-    end
-  endtask
 
   // Compare the outputs with the model, then advance the model by one clock edge
   always @(posedge clk) begin
@@ -318,13 +278,7 @@ module tb_err_queue;
           "the run did not load the queue enough");
     end_case();
 
-    $display("tb_err_queue: %0d passed, %0d failed", cases_passed, cases_failed);
-    if (cases_failed == 0) begin
-      $display("tb_err_queue: PASS");
-    end else begin
-      $error("tb_err_queue: FAIL");
-    end
-    $finish;
+    `KLS_UNIT_VERDICT("tb_err_queue")
   end
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit/lib
 rtl/kls_pkg.sv
 -f rtl/lib/kls_lib.f
 rtl/kls_pool.sv

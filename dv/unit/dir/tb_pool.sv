@@ -1,4 +1,6 @@
 // Sharer pool and pool credit testbench
+`include "kls_unit.svh"
+
 module tb_pool #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall
 );
@@ -120,17 +122,7 @@ module tb_pool #(
   );
 
   // Clock and watchdog
-  int unsigned cycle;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_pool: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_WATCHDOG("tb_pool", WatchdogCycles)
 
   // Random numbers from the simulator's seed
   int unsigned rng_state;
@@ -212,13 +204,7 @@ module tb_pool #(
   int unsigned spill_fetches;
   int unsigned spills_early;
 
-  task automatic fail(string message);
-    failures++;
-    $display("ERROR cycle %0d: %s", cycle, message);
-    if (failures >= 20) begin
-      $fatal(1, "tb_pool: too many failures");
-    end
-  endtask
+  `KLS_UNIT_FAIL("tb_pool")
 
   function automatic int unsigned outstanding_total();
     int unsigned total;

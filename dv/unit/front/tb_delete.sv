@@ -1,4 +1,5 @@
 // Initialization sweep testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 
 module tb_delete;
@@ -12,18 +13,7 @@ module tb_delete;
   localparam longint unsigned WatchdogCycles = 20_000;
 
   // Clock, reset and cycle count
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_delete: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_CLOCK("tb_delete", 5, WatchdogCycles)
 
   // Device under test
   logic                       init_valid;
@@ -53,50 +43,19 @@ module tb_delete;
   );
 
   // Check bookkeeping
-  int unsigned         errors = 0;
-  int unsigned         cases_passed = 0;
-  int unsigned         cases_failed = 0;
-  int unsigned         case_errors;
-  string               case_name;
+  `KLS_UNIT_CASES("tb_delete", 20, cycle)
 
   // Reference state
-  int unsigned         set_seen         [Sets];
+  int unsigned         set_seen        [Sets];
   int unsigned         sets_sent;
   longint unsigned     last_set_cycle;
   longint unsigned     done_cycle;
   bit                  done_seen;
-  kls_pkg::maint_cmd_t commands         [   $];
+  kls_pkg::maint_cmd_t commands        [   $];
   int unsigned         responses;
   int unsigned         early_responses;
   kls_pkg::maint_cmd_t pending_cmd;
   bit                  pending;
-
-  // Report a failed check
-  function automatic void check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("tb_delete: ERROR at cycle %0d in %s: %s", cycle, case_name, message);
-      end
-    end
-  endfunction
-
-  // Start and end a test case
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("tb_delete: case %s", name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      cases_passed++;
-      $display("tb_delete: case %s passed", case_name);
-    end else begin
-      cases_failed++;
-      $display("tb_delete: case %s FAILED with %0d errors", case_name, errors - case_errors);
-    end
-  endtask
 
   // Expected answer to a command that is not served
   function automatic logic [63:0] not_served(kls_pkg::maint_cmd_t command);
@@ -291,13 +250,7 @@ module tb_delete;
     case_sweep_and_queue();
     case_after_sweep();
     case_reset_in_sweep();
-    $display("tb_delete: %0d passed, %0d failed", cases_passed, cases_failed);
-    if (cases_failed == 0) begin
-      $display("tb_delete: PASS");
-    end else begin
-      $error("tb_delete: FAIL");
-    end
-    $finish;
+    `KLS_UNIT_VERDICT("tb_delete")
   end
 
 endmodule

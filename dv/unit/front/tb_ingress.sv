@@ -1,4 +1,5 @@
 // Ingress testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 
 module tb_ingress #(
@@ -37,18 +38,7 @@ module tb_ingress #(
   } part_setting_t;
 
   // Clock, reset and cycle count
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_ingress: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_CLOCK("tb_ingress", 5, WatchdogCycles)
 
   // Device under test
   logic          core_req_valid;
@@ -100,11 +90,7 @@ module tb_ingress #(
   );
 
   // Check bookkeeping
-  int unsigned     errors = 0;
-  int unsigned     cases_passed = 0;
-  int unsigned     cases_failed = 0;
-  int unsigned     case_errors;
-  string           case_name;
+  `KLS_UNIT_CASES("tb_ingress", 20, cycle)
 
   // Traffic knobs
   part_vec_t       core_flood;
@@ -154,33 +140,6 @@ module tb_ingress #(
   always @(posedge clk) begin
     ports_open <= enable && init_done;
   end
-
-  // Report a failed check
-  function automatic void check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("tb_ingress: ERROR at cycle %0d in %s: %s", cycle, case_name, message);
-      end
-    end
-  endfunction
-
-  // Start and end a test case
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("tb_ingress: case %s", name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      cases_passed++;
-      $display("tb_ingress: case %s passed", case_name);
-    end else begin
-      cases_failed++;
-      $display("tb_ingress: case %s FAILED with %0d errors", case_name, errors - case_errors);
-    end
-  endtask
 
   // Write the settings to the configuration port
   // Fields that the ingress does not read keep the register reset values.
@@ -1044,13 +1003,7 @@ module tb_ingress #(
     case_idle_first_grant(1, 8, 1'b0);
     case_idle_first_grant(1, 8, 1'b1);
     case_random();
-    $display("tb_ingress: %0d passed, %0d failed", cases_passed, cases_failed);
-    if (cases_failed == 0) begin
-      $display("tb_ingress: PASS");
-    end else begin
-      $error("tb_ingress: FAIL");
-    end
-    $finish;
+    `KLS_UNIT_VERDICT("tb_ingress")
   end
 
 endmodule

@@ -1,4 +1,5 @@
 // Register block testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 
 module tb_regs #(
@@ -36,18 +37,7 @@ module tb_regs #(
   } reg_t;
 
   // Clock, reset and cycle count
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_regs: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_CLOCK("tb_regs", 5, WatchdogCycles)
 
   // Device under test
   logic                                                   psel;
@@ -108,12 +98,8 @@ module tb_regs #(
   );
 
   // Check bookkeeping
+  `KLS_UNIT_CASES("tb_regs", 30, cycle)
   bit                         allow_waits = 1'b0;
-  int unsigned                errors = 0;
-  int unsigned                cases_passed = 0;
-  int unsigned                cases_failed = 0;
-  int unsigned                case_errors;
-  string                      case_name;
 
   // Register map and the values the testbench expects
   reg_t                       map                [     $];
@@ -131,33 +117,6 @@ module tb_regs #(
   kls_pkg::maint_cmd_t        model_cmd          [Slices] [         $];
   logic                [63:0] rsp_queue          [Slices] [         $];
   longint unsigned            rsp_due            [Slices] [         $];
-
-  // Report a failed check
-  function automatic void check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors <= 30) begin
-        $display("tb_regs: ERROR at cycle %0d in %s: %s", cycle, case_name, message);
-      end
-    end
-  endfunction
-
-  // Start and end a test case
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("tb_regs: case %s", name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      cases_passed++;
-      $display("tb_regs: case %s passed", case_name);
-    end else begin
-      cases_failed++;
-      $display("tb_regs: case %s FAILED with %0d errors", case_name, errors - case_errors);
-    end
-  endtask
 
   // Add one register to the map
   function automatic void add(logic [15:0] addr, string name, kind_e kind, logic [31:0] reset,
@@ -1021,13 +980,7 @@ module tb_regs #(
     case_dropped_errors();
     case_maintenance();
     case_reset();
-    $display("tb_regs: %0d passed, %0d failed", cases_passed, cases_failed);
-    if (cases_failed == 0) begin
-      $display("tb_regs: PASS");
-    end else begin
-      $error("tb_regs: FAIL");
-    end
-    $finish;
+    `KLS_UNIT_VERDICT("tb_regs")
   end
 
 endmodule

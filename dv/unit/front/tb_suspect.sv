@@ -1,4 +1,5 @@
 // Suspect table testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 
 module tb_suspect;
@@ -14,18 +15,7 @@ module tb_suspect;
   localparam longint Period = 100;
 
   // Clock, reset and cycle count
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #(Period / 2) clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_suspect: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_CLOCK("tb_suspect", Period / 2, WatchdogCycles)
 
   // Device under test
   logic        err_valid;
@@ -80,36 +70,7 @@ module tb_suspect;
   end
 
   // Check bookkeeping
-  int unsigned errors = 0;
-  int unsigned cases_passed = 0;
-  int unsigned cases_failed = 0;
-  int unsigned case_errors;
-  string       case_name;
-
-  function automatic void check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("tb_suspect: ERROR at cycle %0d in %s: %s", now_cycle, case_name, message);
-      end
-    end
-  endfunction
-
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("tb_suspect: case %s", name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      cases_passed++;
-      $display("tb_suspect: case %s passed", case_name);
-    end else begin
-      cases_failed++;
-      $display("tb_suspect: case %s FAILED with %0d errors", case_name, errors - case_errors);
-    end
-  endtask
+  `KLS_UNIT_CASES("tb_suspect", 20, now_cycle)
 
   // Reference model
   // Suspects are kept with the absolute cycle of their first error. A suspect is live while at
@@ -516,13 +477,7 @@ module tb_suspect;
     case_reuse_expired();
     case_held_request();
     case_random();
-    $display("tb_suspect: %0d passed, %0d failed", cases_passed, cases_failed);
-    if (cases_failed == 0) begin
-      $display("tb_suspect: PASS");
-    end else begin
-      $error("tb_suspect: FAIL");
-    end
-    $finish;
+    `KLS_UNIT_VERDICT("tb_suspect")
   end
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit/lib
 rtl/kls_pkg.sv
 rtl/lib/kls_lib_pkg.sv
 rtl/lib/kls_secded_enc.sv

@@ -1,4 +1,5 @@
 // Data array testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 
 module tb;
@@ -54,17 +55,7 @@ module tb;
   );
 
   // Clock and watchdog
-  int unsigned cycle;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_kls_data_array: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_WATCHDOG("tb_kls_data_array", WatchdogCycles)
 
   // Random numbers, the same sequence in every simulator
   int unsigned rng_state;
@@ -101,13 +92,7 @@ module tb;
   int unsigned poisoned_reads;
   int unsigned clean_reads;
 
-  task automatic fail(string message);
-    failures++;
-    $display("ERROR cycle %0d: %s", cycle, message);
-    if (failures >= 20) begin
-      $fatal(1, "tb_kls_data_array: too many failures");
-    end
-  endtask
+  `KLS_UNIT_FAIL("tb_kls_data_array")
 
   // Write one line, with optional bit flips on the way into the banks
   banks_t forced_code;
@@ -240,8 +225,8 @@ module tb;
       checks++;
       if (error_row !== last_read_row) begin
         failed_checks++;
-        fail($sformatf("error row %0d changed without a read, last read %0d", error_row,
-                       last_read_row));
+        fail($sformatf(
+             "error row %0d changed without a read, last read %0d", error_row, last_read_row));
       end
     end
   end

@@ -1,4 +1,5 @@
 // Line buffer testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 
 module tb;
@@ -80,17 +81,7 @@ module tb;
   );
 
   // Clock and watchdog
-  int unsigned cycle;
-
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_kls_line_buf: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_WATCHDOG("tb_kls_line_buf", WatchdogCycles)
 
   // Random numbers, the same sequence in every simulator
   int unsigned rng_state;
