@@ -8,7 +8,7 @@ module kls_tb_small;
 
   localparam kls_pkg::kls_cfg_t BuildCfg = kls_llc_small_pkg::Cfg;
 
-  `define KLS_TB_BUILD kls_llc_small
+  `define KLS_TB_DUT kls_llc_small
   `define KLS_TB_SLICES `KLS_TB_SLICE(0) `KLS_TB_SLICE(1)
   `include "kls_tb_top.svh"
 

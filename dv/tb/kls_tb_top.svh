@@ -1,7 +1,7 @@
 // Build testbench body
 
 // Include this inside a top's module, after it imports its build package and defines
-// KLS_TB_BUILD (the build top) and KLS_TB_SLICES (one KLS_TB_SLICE call a slice).
+// KLS_TB_DUT (the build top) and KLS_TB_SLICES (one KLS_TB_SLICE call a slice).
 
   localparam int unsigned Slices = BuildCfg.slices;
   localparam int unsigned Partitions = BuildCfg.partitions;
@@ -85,7 +85,7 @@
   // Flat signals per slice
   `KLS_TB_SLICES
 
-  `KLS_TB_BUILD u_dut (
+  `KLS_TB_DUT u_dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .core_req_valid_i  (core_req_valid),
@@ -144,5 +144,5 @@
       .irq_o             (irq)
   );
 
-`undef KLS_TB_BUILD
+`undef KLS_TB_DUT
 `undef KLS_TB_SLICES
