@@ -603,6 +603,7 @@ module tb_core;
   tag_entry_t event_tags[int unsigned];
   bit looked_up[Trackers];
   int unsigned events_seen;
+  int unsigned no_alloc_events;
   int unsigned hits_seen;
   int unsigned allocs_seen;
   int unsigned no_allocs_seen;
@@ -863,6 +864,24 @@ module tb_core;
     line_addr_t  old_line;
     bit          found;
     row = record.set * Ways + record.way;
+
+    // Check a read served without allocation, which changes no tag entry
+    if (record.kind == kls_pkg::EvNoAlloc) begin
+      tracker_info_t owner;
+      bit known;
+      bit read;
+      owner = trackers[record.tracker];
+      known = owner.busy && owner.op == record.opcode && owner.addr == record.line_addr;
+      read = record.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
+                                   kls_pkg::ReqCleanUnique};
+      no_alloc_events++;
+      check(known, $sformatf("no-allocate record of tracker %0d has no request", record.tracker));
+      check(read, "no-allocate record of a non-read");
+      check(record.set == set_t'(record.line_addr), "no-allocate record names another set");
+      check(record.line_part == record.req_part, "no-allocate record charges another partition");
+      return;
+    end
+
     events_seen++;
     check(record.kind == kls_pkg::EvCommit, "event of unexpected kind");
     if (record.hit) begin
@@ -1819,6 +1838,7 @@ module tb_core;
     hits_seen = 0;
     allocs_seen = 0;
     no_allocs_seen = 0;
+    no_alloc_events = 0;
     data_responses = 0;
     comp_seen = 0;
     snoops_sent = 0;
@@ -1918,6 +1938,10 @@ module tb_core;
     for (int unsigned part = 0; part < Partitions; part++) begin
       lines[part] = 0;
     end
+
+    // Every no-allocate answer has its record
+    check(no_alloc_events == no_allocs_seen, $sformatf(
+          "%0d no-allocate records for %0d no-allocate answers", no_alloc_events, no_allocs_seen));
 
     // Occupancy matches the valid lines
     foreach (event_tags[row]) begin
