@@ -17,7 +17,7 @@ MAX_WAIVERS = 2
 UNITS = {
     "ingress": ["rtl/kls_ingress.sv", "rtl/kls_ingress_account.sv", "rtl/kls_wdrr.sv"],
     "tag_pipe": ["rtl/kls_tag_pipe.sv", "rtl/kls_tag_arrays.sv", "rtl/kls_tag_hazard.sv",
-                 "rtl/kls_dir_decide.sv"],
+                 "rtl/kls_dir_decide.sv", "rtl/kls_tag_decide.sv"],
     "partition": ["rtl/kls_partition.sv"],
     "tracker": ["rtl/kls_tracker.sv", "rtl/kls_tracker_order.sv", "rtl/kls_tracker_wb.sv",
                 "rtl/kls_tracker_send.sv", "rtl/kls_core.sv"],
