@@ -110,7 +110,7 @@ The pool is built as two units. ``kls_pool`` holds the vectors and the free list
 
 ``kls_pool`` holds the sharer vectors of one slice, 1,024 in the full build and 256 in the small build. Each entry is a vector with one bit per core of the build and its SECDED check bits, stored in a ``kls_ram_1r1w`` array. A read returns the corrected vector in the second cycle after the index is given, together with a corrected and an uncorrectable flag. An uncorrectable vector is returned as every core. The pipeline should then leave the entry unwritten, so that it keeps counting as every core (Protocol models, Rules the specification must state, rule 12). A write replaces a whole entry at S4. A read in the same cycle as a write of the same entry returns the old vector, so the pipeline bypass must carry pool writes as it carries tag writes.
 
-The free list hands out an index without searching the array. Indices that were never used since reset come from a counter, so the pool needs no initialization sweep. A freed index enters a four-entry ready queue in the next cycle when the queue has room. Otherwise it is written to a spill array, which holds one index per entry, and is fetched back as the queue drains. The spill array is 1,024 x 10 bits in the full build (eight ``fakeregfile_128x64`` macros per slice) and flip-flops in the small build. An index is taken and freed at the S3 commit, and the free count changes at that commit, not at the S4 write. From the second cycle after reset, the ready queue is never empty while an index is free that was never used or was freed two or more cycles earlier.
+The free list hands out an index without searching the array. Indices that were never used since reset come from a counter, so the pool needs no initialization sweep. A freed index enters a four-entry ready queue in the next cycle when the queue has room. Otherwise it is written to a spill array, which holds one index per entry, and is fetched back as the queue drains. The spill array is 1,024 x 10 bits in the full build (eight ``fakeregfile_128x64`` macros per slice) and flip-flops in the small build. An index is taken at the S3 commit. It is freed when the pass that frees it reaches S4, one cycle after that pass commits, and the free count changes in the cycle after the take or the free. From the second cycle after reset, the ready queue is never empty while an index is free that was never used or was freed two or more cycles earlier.
 
 ``kls_pool_credit`` keeps, for each partition, its quota from ``PART_QUOTAS.POOL``, the entries it holds and the credits it has outstanding, and for the slice a spare count of free entries that no credit claims. A credit is granted at admission only while the partition's held entries and credits are below its quota and the spare count is above zero, so every credit finds an entry at S3. The grant is a registered bit per partition (``available_o``), which already counts the events of the cycle before, and the grant only selects one of these bits. Quotas that add up to more than the pool are therefore served in admission order. The quota inputs are registered, and a change affects grants from the second cycle after it. A quota lowered below what a partition already uses stops its grants, and its held entries and credits stay until they are freed or returned.
 
@@ -135,7 +135,7 @@ read_uncorrectable_o  out  uncorrectable error (``ErrPoolFatal``)
 write_i               in   write ``write_vector_i`` to ``write_index_i``, at S4
 take_valid_o          out  an index is ready in ``take_index_o``
 take_i                in   take the ready index, at the S3 commit
-free_i                in   free ``free_index_i``, at the S3 commit
+free_i                in   free ``free_index_i``, at S4
 free_count_o          out  free entries, registered
 ====================  ===  =======================================================
 
