@@ -124,7 +124,7 @@ def test_map_rows():
     assert rows.row(4) == 0b01000000
     rows.fatal(9)
     assert all(rows.deleted(9, way) for way in range(8))
-    assert rows.read(9)[0] & (1 << 16)
+    assert rows.read(9)[0] == (1 << 62) | (1 << 16) | 0xFF
     rows.restore(9, 3)
     assert rows.row(9) == 0b11110111
     rows.fatal(10)
@@ -342,6 +342,8 @@ def test_uncorrectable_map_row_blocks_the_set():
     model = bench.model
     model.expect_error(Err.MAP_FATAL)
     error(bench, Err.MAP_FATAL, SET, 0)
+    model.maint_command(0, 2, SET, 0)
+    flagged("maintenance", model.maint_response, 0, map_word(0x00, True))
     model.maint_command(0, 2, SET, 0)
     model.maint_response(0, map_word(0xFF, True))
     bench.req(0, 1, CoreOp.READ_SHARED, LINE)

@@ -199,7 +199,8 @@ class DeletionMap:
     def read(self, set_index):
         """Expected map read word, and the mask of bits that the specification fixes."""
         if set_index in self.bad:
-            return map_word(0, True), RSP_NOT_SERVED | RSP_DONE | (1 << MAP_UNCORRECTABLE)
+            return map_word(self.all_ways, True), (
+                RSP_NOT_SERVED | RSP_DONE | (1 << MAP_UNCORRECTABLE) | self.all_ways)
         return map_word(self.rows.get(set_index, 0)), (
             RSP_NOT_SERVED | RSP_DONE | (1 << MAP_UNCORRECTABLE) | 0xFFFF)
 
