@@ -494,7 +494,7 @@ async def suspect_two_within_one_after_window(dut):
     await check_suspects(env, slice_index, "after two corrected errors")
     await idle(env, first + WINDOW_MAX + 1000 - env.cycle)
     model(env).expect_error(Err.DATA_CORRECTED)
-    await inject(env, flip_data, slice_index, set_index, way, 3, 5, bits=1)
+    await inject(env, flip_data, slice_index, set_index, way, 3, 1, bits=1)
     await hit_for_tag_error(env, line, 3)
     await wait_error(env, Err.DATA_CORRECTED, 3)
     await settle(env)
