@@ -606,6 +606,7 @@ module tb_core;
   int unsigned hits_seen;
   int unsigned allocs_seen;
   int unsigned no_allocs_seen;
+  int unsigned no_alloc_events_seen;
   int unsigned data_responses;
   int unsigned max_hit_latency;
   longint unsigned hit_latency_sum;
@@ -863,6 +864,20 @@ module tb_core;
     line_addr_t  old_line;
     bit          found;
     row = record.set * Ways + record.way;
+
+    // Check a read served without allocation
+    if (record.kind == kls_pkg::EvNoAlloc) begin
+      no_alloc_events_seen++;
+      check(
+          record.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
+                                  kls_pkg::ReqCleanUnique} && !record.line_valid && !record.hit &&
+            !record.alloc && record.line_part == record.req_part &&
+            record.set == record.line_addr[SetWidth-1:0] && find_line(
+          record.line_addr) < 0, $sformatf(
+          "EvNoAlloc of line %h with wrong fields", record.line_addr));
+      return;
+    end
+
     events_seen++;
     check(record.kind == kls_pkg::EvCommit, "event of unexpected kind");
     if (record.hit) begin
@@ -1819,6 +1834,7 @@ module tb_core;
     hits_seen = 0;
     allocs_seen = 0;
     no_allocs_seen = 0;
+    no_alloc_events_seen = 0;
     data_responses = 0;
     comp_seen = 0;
     snoops_sent = 0;
@@ -2989,6 +3005,7 @@ module tb_core;
     line_addr_t lines[Ways];
     int unsigned events_before;
     int unsigned no_alloc_before;
+    int unsigned no_alloc_events_before;
     start_test("writeback_order");
 
     // Send a WriteBack behind the same core's ReadUnique that waits for its CompAck
@@ -3044,13 +3061,16 @@ module tb_core;
     while (wb_pulled.size() < Ways) begin
       @(posedge clk);
     end
-    events_before   = events_seen;
+    events_before = events_seen;
     no_alloc_before = no_allocs_seen;
+    no_alloc_events_before = no_alloc_events_seen;
     send_request(5, kls_pkg::ReqReadShared, line_in_set(902, 20), 0);
     wait_answer(5, line_in_set(902, 20), 5_000);
     check(no_allocs_seen == no_alloc_before + 1,
           "miss in a set of WriteBacks waiting for their data was allocated");
     check(events_seen == events_before, "no-allocate read reported a tag commit");
+    check(no_alloc_events_seen == no_alloc_events_before + 1,
+          "no-allocate read reported no EvNoAlloc");
     hold_wdata = 1'b0;
     wait_idle(20_000);
     foreach (lines[way]) begin

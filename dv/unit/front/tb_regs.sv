@@ -495,6 +495,7 @@ module tb_regs #(
       1: value.kind = kls_pkg::EvDeleted;
       2: value.kind = kls_pkg::EvError;
       3: value.kind = kls_pkg::EvInitDone;
+      4: value.kind = kls_pkg::EvNoAlloc;
       default: value.kind = kls_pkg::EvCommit;
     endcase
     value.opcode = kls_pkg::req_op_e'(4'($urandom_range(7)));
@@ -506,11 +507,14 @@ module tb_regs #(
   // Count an event the way the register map defines
   function automatic void count_event(int slice, event_t value);
     bit read_op;
+    read_op = value.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
+                                   kls_pkg::ReqCleanUnique};
+    if (value.kind == kls_pkg::EvNoAlloc && read_op) begin
+      misses_expected[slice][value.req_part]++;
+    end
     if (value.kind != kls_pkg::EvCommit) begin
       return;
     end
-    read_op = value.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
-                                   kls_pkg::ReqCleanUnique};
     if (read_op && value.hit) begin
       hits_expected[slice][value.req_part]++;
     end else if (read_op && value.alloc) begin
