@@ -78,9 +78,20 @@ module kls_tracker_order #(
     return result;
   endfunction
 
+  // Start from the index order, so that every tracker, admitted or not, has a place in it
+  function automatic age_t index_order();
+    age_t order;
+    for (int unsigned row = 0; row < Trackers; row++) begin
+      for (int unsigned column = 0; column < Trackers; column++) begin
+        order[row][column] = row < column;
+      end
+    end
+    return order;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      older_q <= '0;
+      older_q <= index_order();
     end else if (admit_valid_i) begin
       for (int unsigned index = 0; index < Trackers; index++) begin
         older_q[index][admit_tracker_i] <= trk_t'(index) != admit_tracker_i;
@@ -152,22 +163,37 @@ module kls_tracker_order #(
   assign retire_part_o  = retire_part_q;
 
   // Pick the next pass, alternating new requests with other passes
-  logic                         issue_valid_q;
-  issue_port_t                  issue_q;
-  logic                         prefer_new_q;
-  logic                         issue_load;
-  trk_vec_t                     new_oldest;
-  trk_vec_t                     other_oldest;
-  logic                         take_new;
-  logic        [TrackerWidth:0] issue_pick;
-  trk_t                         issue_trk;
+  // The age order is total, so the oldest ready tracker is one-hot and selects its pass record
+  // with an AND-OR tree. A priority encoder and an indexed mux here missed the clock.
+  localparam int unsigned PassWidth = $bits(issue_port_t);
+
+  logic                        issue_valid_q;
+  issue_port_t                 issue_q;
+  logic                        prefer_new_q;
+  logic                        issue_load;
+  trk_vec_t                    new_oldest;
+  trk_vec_t                    other_oldest;
+  logic                        any_new;
+  logic                        any_other;
+  logic                        take_new;
+  trk_vec_t                    issue_select;
+  logic        [PassWidth-1:0] issue_pass;
 
   assign issue_load = !issue_valid_q || issue_ready_i;
   assign new_oldest = oldest(ready_new_i, older_q);
   assign other_oldest = oldest(ready_other_i, older_q);
-  assign take_new = (ready_new_i != '0) && (prefer_new_q || ready_other_i == '0);
-  assign issue_pick = first_set(take_new ? new_oldest : other_oldest);
-  assign issue_trk = issue_pick[TrackerWidth-1:0];
+  assign any_new = ready_new_i != '0;
+  assign any_other = ready_other_i != '0;
+  assign take_new = any_new && (prefer_new_q || !any_other);
+  assign issue_select = take_new ? new_oldest : other_oldest;
+
+  // Select the pass record
+  always_comb begin
+    issue_pass = '0;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      issue_pass |= {PassWidth{issue_select[index]}} & PassWidth'(passes_i[index]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,9 +201,9 @@ module kls_tracker_order #(
       issue_q       <= '0;
       prefer_new_q  <= 1'b1;
     end else if (issue_load) begin
-      issue_valid_q <= issue_pick[TrackerWidth];
-      issue_q       <= passes_i[issue_trk];
-      if (ready_new_i != '0 && ready_other_i != '0) begin
+      issue_valid_q <= any_new || any_other;
+      issue_q       <= issue_port_t'(issue_pass);
+      if (any_new && any_other) begin
         prefer_new_q <= !take_new;
       end
     end
@@ -185,8 +211,7 @@ module kls_tracker_order #(
 
   assign issue_valid_o = issue_valid_q;
   assign issue_o = issue_q;
-  assign issue_mask_o = (issue_load && issue_pick[TrackerWidth]) ? (trk_vec_t'(1) << issue_trk) :
-      '0;
+  assign issue_mask_o = issue_load ? issue_select : '0;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o && !issue_ready_i |=>
@@ -194,6 +219,11 @@ module kls_tracker_order #(
       issue_o
   ))
   else $error("kls_tracker_order: issue changed before S0 took it");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      issue_select
+  ) && ((ready_new_i | ready_other_i) == '0 || issue_select != '0))
+  else $error("kls_tracker_order: pass pick %b of %b", issue_select, ready_new_i | ready_other_i);
 
   for (genvar pick = 0; pick < Picks; pick++) begin : gen_pick_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
