@@ -50,6 +50,7 @@ kls_tracker         48 trackers, same-line order, issue of passes, pulls, waits,
 kls_tag_pipe        the six-stage pipeline over the tag, replacement and deletion-map arrays
 kls_tag_decide      the S3 decision of the tag pipeline
 kls_pool_port       sharer pool vectors and free list, read at S1 and written at S4
+kls_wb_bound        writeback entries that each partition's no-allocate unique reads hold
 kls_partition       way masks, occupancy bounds, per-partition tree pseudo-LRU, victim choice
 kls_data_array      four single-port banks of 288 bits, SECDED per 64-bit word
 kls_line_buf        one line buffer per tracker, written by memory, pulled data, acks and
@@ -165,7 +166,9 @@ A writeback entry frees after its last W beat. The line address stays in a 48-en
 
 A read that misses and finds its line still in a writeback entry takes the data from there. The entry compare runs at S1 and gives the newest entry of the line. At S4 the miss sends the entry index to the memory port instead of a memory read. The port copies the whole line with its poison bits from the entry into a register, the line buffer takes it as a fourth source, and the port reports the line readable three cycles after S4, as for a memory read. The copy needs no lock on the entry. The entry was committed when S1 compared it, and its data changes only after it frees, is reserved again at S3 and takes victim data at S5, which is never before the copy. An entry that an eviction still fills belongs to an active tracker, so the read sleeps behind that tracker instead. A read that hits in the slice ignores the entries, because a copy in the slice is never older than an entry of its line. S2 marks the reads that may forward, so the S3 decision only masks the waits on the entry and on a pending write with that flag.
 
-A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory.
+A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory. The lookup pass reports the read as an EvNoAlloc at S4.
+
+``kls_wb_bound`` keeps the limit of four such entries per partition. It marks each entry that a no-allocate unique read reserves at S3, with the partition, and releases the mark when the writeback buffer shows the entry free again. Its full flags are registered and include the reservation of the cycle before, so two passes of one partition in consecutive cycles never both take the last entry. A pass that meets the limit sleeps as if no entry were free, but with its own sleep reason, and the trackers that sleep for that reason wake when an entry of their partition frees. They do not take the wake-ups of the shared entries, so a flooding partition does not keep the other partitions' passes out of S0.
 
 Hazards
 -------

@@ -176,8 +176,8 @@ The fixes above, and the ingress changes made while the fairness target was meas
    * - C6
      - A partition whose reads are all served no_alloc can hold every writeback entry outside the eviction reserve, so other partitions' no_alloc writes wait.
      - starvation
-     - Not fixed yet. Listed as a known issue. Evictions keep their reserve, so dirty misses are not affected.
-     - none yet
+     - The no-allocate unique reads of one partition hold at most four writeback entries of a slice. A further one sleeps until an entry of its partition frees, with no message at the ports.
+     - ``test_review2.noalloc_unique_bound`` (``top_review2_wb_bound``), assertion in ``kls_wb_bound``
    * - C7
      - Reads served no_alloc are counted neither as hits nor as misses, so the hit rate reads too high under load.
      - wrong counts

@@ -80,6 +80,7 @@ module kls_core #(
     output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_commit_idx_o,
     output logic                                               wb_commit_write_o,
     input  logic                                               wb_freed_i,
+    input  logic [                         Cfg.wb_entries-1:0] wb_free_i,
     output logic [          kls_pkg::line_addr_width(Cfg)-1:0] cmp_addr_o,
     input  logic                                               cmp_wb_hit_i,
     input  logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] cmp_wb_idx_i,
@@ -187,6 +188,7 @@ module kls_core #(
   part_t      pool_free_part;
   logic       pool_return;
   part_t      pool_return_part;
+  part_vec_t  wb_bound_freed;
 
   kls_tracker #(
       .Cfg          (Cfg),
@@ -241,6 +243,7 @@ module kls_core #(
       .pw_done_valid_i    (pw_done_valid_i),
       .pw_done_idx_i      (pw_done_idx_i),
       .wb_freed_i         (wb_freed_i),
+      .wb_bound_freed_i   (wb_bound_freed),
       .acks_done_valid_i  (acks_done_valid_i),
       .acks_done_trk_i    (acks_done_trk_i),
       .acks_done_data_i   (acks_done_data_i),
@@ -327,6 +330,8 @@ module kls_core #(
       .pw_done_valid_i   (pw_done_valid_i),
       .pw_done_idx_i     (pw_done_idx_i),
       .wb_freed_i        (wb_freed_i),
+      .wb_free_i         (wb_free_i),
+      .wb_bound_freed_o  (wb_bound_freed),
       .snp_avail_i       (snp_avail_i),
       .snp_send_valid_o  (snp_send_valid_o),
       .snp_send_op_o     (snp_send_op_o),

@@ -18,7 +18,8 @@ package kls_core_pkg;
     SlpSnoop   = 4'd5,
     SlpTracker = 4'd6,
     SlpPending = 4'd7,
-    SlpWbHit   = 4'd8
+    SlpWbHit   = 4'd8,
+    SlpWbBound = 4'd9
   } sleep_e;
 
   // Tracker states

@@ -14,6 +14,7 @@ rtl/kls_pool_port.sv
 rtl/kls_tag_arrays.sv
 rtl/kls_tag_hazard.sv
 rtl/kls_tag_decide.sv
+rtl/kls_wb_bound.sv
 rtl/kls_tag_pipe.sv
 rtl/kls_tracker_order.sv
 rtl/kls_tracker_wb.sv

@@ -71,6 +71,9 @@ module kls_mem_port #(
     input  logic                  wb_commit_write_i,
     output logic                  wb_freed_o,
 
+    // Free writeback entries
+    output logic [Cfg.wb_entries-1:0] wb_free_o,
+
     // Address compare at S1 and forwarding
     input  logic [        LineAddrWidth-1:0] cmp_addr_i,
     output logic                             cmp_wb_hit_o,
@@ -181,6 +184,7 @@ module kls_mem_port #(
       .commit_idx_i  (wb_commit_idx_i),
       .commit_write_i(wb_commit_write_i),
       .freed_o       (wb_freed_o),
+      .free_o        (wb_free_o),
       .cmp_addr_i    (cmp_addr_i),
       .cmp_hit_o     (cmp_wb_hit_o),
       .cmp_idx_o     (cmp_wb_idx_o),

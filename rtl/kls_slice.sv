@@ -180,6 +180,7 @@ module kls_slice #(
   wb_idx_t wb_commit_idx;
   logic wb_commit_write;
   logic wb_freed;
+  logic [Cfg.wb_entries-1:0] wb_free;
   line_addr_t cmp_addr;
   logic cmp_wb_hit;
   wb_idx_t cmp_wb_idx;
@@ -362,6 +363,7 @@ module kls_slice #(
       .wb_commit_idx_o    (wb_commit_idx),
       .wb_commit_write_o  (wb_commit_write),
       .wb_freed_i         (wb_freed),
+      .wb_free_i          (wb_free),
       .cmp_addr_o         (cmp_addr),
       .cmp_wb_hit_i       (cmp_wb_hit),
       .cmp_wb_idx_i       (cmp_wb_idx),
@@ -538,6 +540,7 @@ module kls_slice #(
       .wb_commit_idx_i    (wb_commit_idx),
       .wb_commit_write_i  (wb_commit_write),
       .wb_freed_o         (wb_freed),
+      .wb_free_o          (wb_free),
       .cmp_addr_i         (cmp_addr),
       .cmp_wb_hit_o       (cmp_wb_hit),
       .cmp_wb_idx_o       (cmp_wb_idx),

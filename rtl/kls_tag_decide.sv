@@ -39,6 +39,8 @@ module kls_tag_decide #(
     output logic                                           wb_alloc_evict_o,
     output logic [      kls_pkg::line_addr_width(Cfg)-1:0] wb_alloc_addr_o,
     input  logic [kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_alloc_idx_i,
+    input  logic [                     Cfg.partitions-1:0] bound_full_i,
+    output logic                                           bound_take_o,
 
     // Sharer pool
     input  logic [                     Cfg.cores-1:0] pool_vector_i,
@@ -280,8 +282,17 @@ module kls_tag_decide #(
   kls_core_pkg::outcome_e hazard_outcome;
   kls_core_pkg::outcome_e outcome;
   kls_core_pkg::sleep_e   sleep;
+  kls_core_pkg::sleep_e   hazard_sleep;
   trk_t                   hazard_owner;
   pw_idx_t                pending_idx;
+  logic                   bound_hit;
+
+  // Hold back a no-allocate unique read of a partition at its writeback entry limit
+  // It sleeps as if no entry were free, but on the partition's own wake-up, so that it does not
+  // take the wake-ups of the shared entries from other partitions.
+  assign bound_hit = bound_full_i[s3_q.op.part] && unique_op;
+  assign sleep = (hazard_sleep == kls_core_pkg::SlpWbOther && bound_hit) ?
+      kls_core_pkg::SlpWbBound : hazard_sleep;
 
   kls_tag_hazard #(
       .Cfg(Cfg)
@@ -309,9 +320,9 @@ module kls_tag_decide #(
       .rsp_avail_i(rsp_avail_i),
       .snp_avail_i(snp_avail_i),
       .wb_avail_evict_i(wb_avail_evict_i),
-      .wb_avail_other_i(wb_avail_other_i),
+      .wb_avail_other_i(wb_avail_other_i && !bound_hit),
       .outcome_o(hazard_outcome),
-      .sleep_o(sleep),
+      .sleep_o(hazard_sleep),
       .owner_o(hazard_owner),
       .pending_idx_o(pending_idx)
   );
@@ -339,6 +350,7 @@ module kls_tag_decide #(
   assign rsp_reserve_o = commit && !fill && comp_rsp;
   assign wb_alloc_valid_o = commit_lookup && (need_wb_evict || need_wb_other);
   assign wb_alloc_evict_o = need_wb_evict;
+  assign bound_take_o = commit_lookup && need_wb_other;
   assign wb_alloc_addr_o = need_wb_evict ? {victim_entry.tag, s3_q.set} : line;
   assign take_o = commit && pool_draw;
 

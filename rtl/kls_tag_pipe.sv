@@ -80,6 +80,8 @@ module kls_tag_pipe #(
     input  logic                                               pw_done_valid_i,
     input  logic [kls_pkg::clog2_min1(Cfg.pending_writes)-1:0] pw_done_idx_i,
     input  logic                                               wb_freed_i,
+    input  logic [                         Cfg.wb_entries-1:0] wb_free_i,
+    output logic [                         Cfg.partitions-1:0] wb_bound_freed_o,
 
     // Snoops
     input  logic                                                       snp_avail_i,
@@ -485,6 +487,23 @@ module kls_tag_pipe #(
   assign pool_return_o = s4_q.valid && s4_q.credit_return;
   assign pool_return_part_o = s4_q.op.part;
 
+  // Bound the writeback entries of no-allocate unique reads
+  logic                      bound_take;
+  logic [Cfg.partitions-1:0] bound_full;
+
+  kls_wb_bound #(
+      .Cfg(Cfg)
+  ) u_wb_bound (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_valid_i(bound_take),
+      .take_idx_i  (wb_alloc_idx_i),
+      .take_part_i (s3_q.op.part),
+      .free_i      (wb_free_i),
+      .full_o      (bound_full),
+      .freed_o     (wb_bound_freed_o)
+  );
+
   // S3: decide the pass
   kls_tag_decide #(
       .Cfg       (Cfg),
@@ -514,6 +533,8 @@ module kls_tag_pipe #(
       .wb_alloc_evict_o(wb_alloc_evict_o),
       .wb_alloc_addr_o (wb_alloc_addr_o),
       .wb_alloc_idx_i  (wb_alloc_idx_i),
+      .bound_full_i    (bound_full),
+      .bound_take_o    (bound_take),
       .pool_vector_i   (pool_read_vector),
       .pool_fixed_i    (pool_read_corrected),
       .pool_bad_i      (pool_read_uncorrectable),

@@ -71,6 +71,7 @@ module kls_tracker #(
     input  logic                                               pw_done_valid_i,
     input  logic [kls_pkg::clog2_min1(Cfg.pending_writes)-1:0] pw_done_idx_i,
     input  logic                                               wb_freed_i,
+    input  logic [                         Cfg.partitions-1:0] wb_bound_freed_i,
 
     // Snoop acks and CompAcks
     input  logic                                   acks_done_valid_i,
@@ -573,7 +574,8 @@ module kls_tracker #(
                      retire_trk == report.sleep_tracker) ||
                     (report.sleep == kls_core_pkg::SlpPending && pw_done_valid_i &&
                      pw_done_idx_i == report.sleep_pending) ||
-                    (report.sleep == kls_core_pkg::SlpWbHit && wb_freed_i)) begin
+                    (report.sleep == kls_core_pkg::SlpWbHit && wb_freed_i) ||
+                    (report.sleep == kls_core_pkg::SlpWbBound && wb_bound_freed_i[entry.part])) begin
                   entry.state = kls_core_pkg::TrkReady;
                 end
               end
@@ -631,6 +633,7 @@ module kls_tracker #(
               (entry.sleep == kls_core_pkg::SlpPending && pw_done_valid_i &&
                pw_done_idx_i == entry.sleep_pending) ||
               (entry.sleep == kls_core_pkg::SlpWbHit && wb_freed_i) ||
+              (entry.sleep == kls_core_pkg::SlpWbBound && wb_bound_freed_i[entry.part]) ||
               resource_wake[index]) begin
             entry.state = kls_core_pkg::TrkReady;
           end

@@ -45,6 +45,9 @@ module kls_wb_buffer #(
     input  logic                  commit_write_i,
     output logic                  freed_o,
 
+    // Free entries
+    output logic [Cfg.wb_entries-1:0] free_o,
+
     // Address compare and forwarding
     input  logic [        LineAddrWidth-1:0] cmp_addr_i,
     output logic                             cmp_hit_o,
@@ -261,6 +264,12 @@ module kls_wb_buffer #(
   end
 
   assign freed_o = freed_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      free_o[entry] = state_q[entry] == EntryFree;
+    end
+  end
 
   // Find the newest entry of the compared line
   always_comb begin

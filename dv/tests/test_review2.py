@@ -1,5 +1,6 @@
 """Cases of the second design review and of the review of the changes"""
 
+import collections
 import sys
 from pathlib import Path
 
@@ -619,4 +620,105 @@ async def noalloc_read_counted(dut):
         env.log.info("slice 0 partition %d: MISSES %d, model %d", part, misses, expected[part])
         env.check(misses == expected[part], f"MISSES of partition {part} reads {misses}, model counts {expected[part]}")
     env.check(expected[1] == 3, f"the model counts {expected[1]} misses of partition 1, the case makes 3")
+    await env.finish()
+
+
+@cocotb.test()
+async def noalloc_unique_bound(dut):
+    """C6: the no-allocate unique reads of one partition hold at most four writeback entries.
+
+    Partitions 1 and 2 are held at their maximum of one line, so their
+    ReadUniques are served no_alloc and each takes a writeback entry until the
+    last write beat of its CompAckData line has gone to memory. Memory holds
+    WREADY low most of the time, so the entries stay taken. Partition 1 floods
+    the slice with such reads while partition 0 misses into sets of dirty lines
+    (evictions) and partition 2 makes a few no-allocate reads of its own. At no
+    time may more than four answered no-allocate reads of partition 1 wait for
+    their last write beat, every request of partitions 0 and 2 must complete,
+    and the reference model checks every response.
+    """
+    limit = 4
+    env = Env(dut, seed=74, name="noalloc_bound")
+    env.directed()
+    env.core_part = [0, 0, 2, 2, 1, 1, 1, 1]
+
+    async def configure():
+        await env.regs.open_configuration()
+        await env.regs.set_partition(1, max_lines=1)
+        await env.regs.set_partition(2, max_lines=1)
+
+    await env.bring_up(configure)
+    dirty_sets = range(880, 884)
+    dirty = [line_in(0, set_index, number) for set_index in dirty_sets for number in range(8)]
+    flood = [line_in(0, 900 + number % 60, number // 60) for number in range(48)]
+    others = [line_in(0, 970 + number, 0) for number in range(4)]
+    victims = [line_in(0, set_index, 8 + number) for set_index in dirty_sets for number in range(6)]
+    env.prefill(dirty + flood + others + victims + [line_in(0, 960, 0), line_in(0, 961, 0)])
+
+    # Fill partitions 1 and 2 to their maximum, and make dirty lines of partition 0
+    await env.run(4, RS, line_in(0, 960, 0))
+    await env.run(2, RS, line_in(0, 961, 0))
+    await env.wait([env.request(number % 2, RU, line) for number, line in enumerate(dirty)])
+    await env.wait([env.request(number % 2, WB, line) for number, line in enumerate(dirty)])
+    await settle(env)
+
+    # Watch the memory writes of the no-allocate lines until their last beat
+    memory = env.memories[0]
+    port = env.ports[0]
+    written = collections.deque()
+    waiting = {1: set(), 2: set()}
+    peak = {1: 0, 2: 0}
+    flood_txns, other_txns = [], []
+
+    def step():
+        if value(port.h["axi_awvalid"]) == 1 and value(port.h["axi_awready"]) == 1:
+            written.append(value(port.axi["awaddr"]) >> LINE_SHIFT)
+        if value(port.h["axi_wvalid"]) == 1 and value(port.h["axi_wready"]) == 1 and value(port.axi["wlast"]) == 1:
+            line = written.popleft()
+            for lines in waiting.values():
+                lines.discard(line)
+        for part, txns in ((1, flood_txns), (2, other_txns)):
+            for txn in txns:
+                if txn.no_alloc and txn.answered_at_port is not None and not getattr(txn, "counted", False):
+                    txn.counted = True
+                    waiting[part].add(txn.line)
+            peak[part] = max(peak[part], len(waiting[part]))
+
+    env.cycle_hooks.append(step)
+
+    # Open WREADY for a few cycles in every 128
+    async def slow_writes():
+        while True:
+            memory.hold("w")
+            await env.cycles(120)
+            memory.hold("w", False)
+            await env.cycles(8)
+
+    throttle = cocotb.start_soon(slow_writes())
+
+    # Flood from partition 1 beside evictions of partition 0 and reads of partition 2
+    start = env.cycle
+    for number, line in enumerate(flood):
+        flood_txns.append(env.request(4 + number % 4, RU, line))
+    await env.cycles(100)
+    evictions = [env.request(number % 2, RS, line) for number, line in enumerate(victims)]
+    other_txns.extend(env.request(2 + number % 2, RU, line) for number, line in enumerate(others))
+    await env.wait(evictions + other_txns, 20000)
+    side_done = env.cycle - start
+    await env.wait(flood_txns, 40000)
+    throttle.cancel()
+    memory.hold("w", False)
+    await settle(env)
+    env.raise_errors()
+
+    # Check the bound and the progress of the other partitions
+    no_alloc = sum(txn.no_alloc for txn in flood_txns)
+    env.log.info("partition 1: %d of %d ReadUniques no_alloc, at most %d waiting for their last write beat (limit %d)",
+                 no_alloc, len(flood_txns), peak[1], limit)
+    env.log.info("partition 2: %d no_alloc ReadUniques, at most %d waiting; partitions 0 and 2 done after %d cycles",
+                 sum(txn.no_alloc for txn in other_txns), peak[2], side_done)
+    env.check(no_alloc == len(flood_txns), "a ReadUnique of partition 1 was allocated although it is at its maximum")
+    env.check(all(txn.no_alloc for txn in other_txns), "a ReadUnique of partition 2 was allocated at its maximum")
+    env.check(peak[1] <= limit, f"partition 1 held {peak[1]} writeback entries, limit {limit}")
+    env.check(peak[1] >= limit, f"the flood never reached the limit ({peak[1]}), so the case tests nothing")
     await env.finish()

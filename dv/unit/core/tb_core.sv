@@ -125,6 +125,7 @@ module tb_core;
   wb_idx_t wb_commit_idx;
   logic wb_commit_write;
   logic wb_freed;
+  logic [WbEntries-1:0] wb_free;
   line_addr_t cmp_addr;
   logic cmp_wb_hit;
   wb_idx_t cmp_wb_idx;
@@ -262,6 +263,7 @@ module tb_core;
       .wb_commit_idx_o    (wb_commit_idx),
       .wb_commit_write_o  (wb_commit_write),
       .wb_freed_i         (wb_freed),
+      .wb_free_i          (wb_free),
       .cmp_addr_o         (cmp_addr),
       .cmp_wb_hit_i       (cmp_wb_hit),
       .cmp_wb_idx_i       (cmp_wb_idx),
@@ -1726,6 +1728,9 @@ module tb_core;
     pw_done_valid = pw_done_queue.size() > 0;
     pw_done_idx = (pw_done_queue.size() > 0) ? pw_idx_t'(pw_done_queue[0]) : '0;
     wb_freed = wb_freed_next;
+    for (int unsigned index = 0; index < WbEntries; index++) begin
+      wb_free[index] = !wb_entries[index].busy;
+    end
 
     // Directory
     snp_avail = !block_snoop &&

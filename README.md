@@ -90,8 +90,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Line deletion and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails. The suspect table (`kls_suspect`) passes its unit tests but is not connected to the slice.
 - The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
 - The full build misses 320 MHz before placement by 203 ps at the slow corner (`make synth` on this tree, 4.75 M cells). The five worst paths run from the tracker state through the pass picker of `kls_tracker_order` into its registered issue record, ahead of S0. The S3 decision is no longer among them. Earlier runs of this round missed by 117 ps with the pipeline change alone (worst paths from the core request port into the ingress ready bits) and by 0.4 ps with the sharer pool but before writeback forwarding and the error queue were added. The earlier figure before the pipeline change was −280 ps.
-- Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
-- No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
 - A correctable data error is corrected on every read, but the corrected data is not written back, and an uncorrectable data read does not set the tag's poison bits. The data array's check bits keep such a line poisoned.
 - An uncorrectable tag entry stays in the array, is reported on every pass over its set and still counts in its partition's occupancy. A pool pointer in such an entry is lost with it, so its pool entry stays taken, and counted against its partition, until reset.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
