@@ -168,7 +168,7 @@ A read that misses and finds its line still in a writeback entry takes the data 
 
 A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory. The lookup pass reports the read as an EvNoAlloc at S4.
 
-``kls_wb_bound`` keeps the limit of four such entries per partition. It marks each entry that a no-allocate unique read reserves at S3, with the partition, and releases the mark when the writeback buffer shows the entry free again. Its full flags are registered and include the reservation of the cycle before, so two passes of one partition in consecutive cycles never both take the last entry. A pass that meets the limit sleeps as if no entry were free, but with its own sleep reason, and the trackers that sleep for that reason wake when an entry of their partition frees. They do not take the wake-ups of the shared entries, so a flooding partition does not keep the other partitions' passes out of S0.
+``kls_wb_bound`` keeps the limits of four such entries per partition and seven in all. It marks each entry that a no-allocate unique read reserves at S3, with the partition, and releases the mark when the writeback buffer shows the entry free again. Its full flags are registered and include the reservation of the cycle before, so two passes in consecutive cycles never both take the last entry. A pass that meets a limit sleeps as if no entry were free, but with its own sleep reason. The trackers that sleep for that reason wake when an entry of their partition frees, or when any marked entry frees while all seven were taken. They do not take the wake-ups of the shared entries, so a flooding partition does not keep the other partitions' passes out of S0.
 
 Hazards
 -------

@@ -625,19 +625,19 @@ async def noalloc_read_counted(dut):
 
 @cocotb.test()
 async def noalloc_unique_bound(dut):
-    """C6: the no-allocate unique reads of one partition hold at most four writeback entries.
+    """C6: no-allocate unique reads hold at most four writeback entries per partition, seven in all.
 
     Partitions 1 and 2 are held at their maximum of one line, so their
     ReadUniques are served no_alloc and each takes a writeback entry until the
     last write beat of its CompAckData line has gone to memory. Memory holds
     WREADY low most of the time, so the entries stay taken. Partition 1 floods
     the slice with such reads while partition 0 misses into sets of dirty lines
-    (evictions) and partition 2 makes a few no-allocate reads of its own. At no
-    time may more than four answered no-allocate reads of partition 1 wait for
-    their last write beat, every request of partitions 0 and 2 must complete,
-    and the reference model checks every response.
+    (evictions) and partition 2 makes no-allocate reads of its own. At no time
+    may more than four answered no-allocate reads of one partition, or seven of
+    both, wait for their last write beat. Every request must complete, and the
+    reference model checks every response.
     """
-    limit = 4
+    limit, total_limit = 4, 7
     env = Env(dut, seed=74, name="noalloc_bound")
     env.directed()
     env.core_part = [0, 0, 2, 2, 1, 1, 1, 1]
@@ -651,7 +651,7 @@ async def noalloc_unique_bound(dut):
     dirty_sets = range(880, 884)
     dirty = [line_in(0, set_index, number) for set_index in dirty_sets for number in range(8)]
     flood = [line_in(0, 900 + number % 60, number // 60) for number in range(48)]
-    others = [line_in(0, 970 + number, 0) for number in range(4)]
+    others = [line_in(0, 970 + number, 0) for number in range(16)]
     victims = [line_in(0, set_index, 8 + number) for set_index in dirty_sets for number in range(6)]
     env.prefill(dirty + flood + others + victims + [line_in(0, 960, 0), line_in(0, 961, 0)])
 
@@ -667,7 +667,7 @@ async def noalloc_unique_bound(dut):
     port = env.ports[0]
     written = collections.deque()
     waiting = {1: set(), 2: set()}
-    peak = {1: 0, 2: 0}
+    peak = {1: 0, 2: 0, "total": 0}
     flood_txns, other_txns = [], []
 
     def step():
@@ -683,6 +683,7 @@ async def noalloc_unique_bound(dut):
                     txn.counted = True
                     waiting[part].add(txn.line)
             peak[part] = max(peak[part], len(waiting[part]))
+        peak["total"] = max(peak["total"], len(waiting[1]) + len(waiting[2]))
 
     env.cycle_hooks.append(step)
 
@@ -715,10 +716,14 @@ async def noalloc_unique_bound(dut):
     no_alloc = sum(txn.no_alloc for txn in flood_txns)
     env.log.info("partition 1: %d of %d ReadUniques no_alloc, at most %d waiting for their last write beat (limit %d)",
                  no_alloc, len(flood_txns), peak[1], limit)
-    env.log.info("partition 2: %d no_alloc ReadUniques, at most %d waiting; partitions 0 and 2 done after %d cycles",
-                 sum(txn.no_alloc for txn in other_txns), peak[2], side_done)
+    env.log.info("partition 2: %d of %d ReadUniques no_alloc, at most %d waiting; both partitions at most %d "
+                 "(limit %d); partitions 0 and 2 done after %d cycles", sum(txn.no_alloc for txn in other_txns),
+                 len(other_txns), peak[2], peak["total"], total_limit, side_done)
     env.check(no_alloc == len(flood_txns), "a ReadUnique of partition 1 was allocated although it is at its maximum")
     env.check(all(txn.no_alloc for txn in other_txns), "a ReadUnique of partition 2 was allocated at its maximum")
-    env.check(peak[1] <= limit, f"partition 1 held {peak[1]} writeback entries, limit {limit}")
-    env.check(peak[1] >= limit, f"the flood never reached the limit ({peak[1]}), so the case tests nothing")
+    env.check(peak[1] <= limit and peak[2] <= limit,
+              f"partitions 1 and 2 held {peak[1]} and {peak[2]} writeback entries, limit {limit}")
+    env.check(peak["total"] <= total_limit, f"partitions 1 and 2 held {peak['total']} entries together, limit {total_limit}")
+    env.check(peak[1] >= limit and peak["total"] >= total_limit,
+              f"the flood never reached the limits ({peak[1]}, {peak['total']}), so the case tests nothing")
     await env.finish()
