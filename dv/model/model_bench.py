@@ -41,6 +41,12 @@ class Bench:
             "line_valid": valid, "line_addr": line, "line_part": part, "line_dirty": dirty,
             "line_stash": stash, "dir_mode": mode, "dir": payload}, self.build))
 
+    def no_alloc(self, line, tracker, opcode, part, line_part=None, s=0):
+        self.model.event(s, encode("event", {
+            "kind": EventKind.NO_ALLOC, "opcode": opcode, "req_part": part, "tracker": tracker,
+            "set": self.build.set_of(line), "line_addr": line,
+            "line_part": part if line_part is None else line_part}, self.build))
+
     def error(self, code, s=0):
         self.model.event(s, encode("event", {"kind": EventKind.ERROR, "err": code}, self.build))
 
@@ -48,7 +54,12 @@ class Bench:
         self.model.event(s, encode("event", {"kind": EventKind.DELETED, "set": set_index,
                                              "way": way}, self.build))
 
-    def data(self, core, txn, tracker, resp, line, data=None, no_alloc=0, poison=None, s=0):
+    def data(self, core, txn, tracker, resp, line, data=None, no_alloc=0, poison=None, s=0,
+             event=True):
+        # Report the read served without allocation first, as the slice does at its lookup
+        request = self.model.slices[s].requests.get((core, txn))
+        if no_alloc and event and request is not None:
+            self.no_alloc(line, tracker, int(request.opcode), request.part, s=s)
         golden_data, golden_poison = self.model.golden.current(line)
         self.model.core_data(s, encode("core_data", {
             "poison": golden_poison if poison is None else poison,

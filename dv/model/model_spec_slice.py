@@ -642,6 +642,9 @@ class SpecSlice:
                 else DataResp.DATA_UNIQUE)
         way = self.victim(line, request.part)
         if way is None:
+            self.model.event(0, {"kind": EventKind.NO_ALLOC, "opcode": int(request.opcode),
+                                 "req_part": request.part, "tracker": tracker, "set": set_index,
+                                 "line_addr": line, "line_part": request.part})
             value = yield from self.read_memory(tracker, line)
             if request.opcode == CoreOp.READ_SHARED:
                 resp = DataResp.DATA_SHARED

@@ -130,6 +130,7 @@ def test_no_alloc_reads():
     bench.model.store(LINE, pattern(LINE, 2))
     bench.compack(3, 4, data=pattern(LINE, 2))
     bench.write_line(0, LINE, pattern(LINE, 2))
+    assert bench.model.slices[0].misses == [0, 2, 0, 0]
     assert bench.model.finish() == []
 
 

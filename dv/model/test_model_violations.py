@@ -565,3 +565,26 @@ def test_collecting_mode_keeps_going():
     assert checks == ["golden", "outcome"]
     bench.compack(1, 0)
     assert len(bench.model.finish()) == 2
+
+
+def test_no_alloc_without_event():
+    bench = started()
+    bench.model.set_partition(1, way_mask=0)
+    bench.model.config_settled()
+    bench.req(4, 1, CoreOp.READ_SHARED, LINE, part=1)
+    flagged("event", bench.data, 4, 1, 3, DataResp.DATA_SHARED, LINE, no_alloc=1, event=False)
+
+
+def test_no_alloc_event_charging_another_partition():
+    bench = started()
+    bench.model.set_partition(1, way_mask=0)
+    bench.model.config_settled()
+    bench.req(4, 1, CoreOp.READ_SHARED, LINE, part=1)
+    flagged("payload", bench.no_alloc, LINE, 3, int(CoreOp.READ_SHARED), 1, line_part=0)
+
+
+def test_no_alloc_event_on_a_hit():
+    bench = started()
+    fill_shared(bench)
+    bench.req(2, 1, CoreOp.READ_SHARED, LINE)
+    flagged("outcome", bench.no_alloc, LINE, 3, int(CoreOp.READ_SHARED), 0)
