@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/kls_pkg.sv
+rtl/kls_wb_bound.sv
+dv/unit/core/tb_wb_bound.sv
