@@ -177,7 +177,7 @@ The fixes above, and the ingress changes made while the fairness target was meas
      - A partition whose reads are all served no_alloc can hold every writeback entry outside the eviction reserve, so other partitions' no_alloc writes wait.
      - starvation
      - The no-allocate unique reads of one partition hold at most four writeback entries of a slice, and those of all partitions at most seven. A further one sleeps until such an entry frees, with no message at the ports.
-     - ``test_review2.noalloc_unique_bound`` (``top_review2_wb_bound``), assertion in ``kls_wb_bound``
+     - ``test_review2.noalloc_unique_bound`` (``top_review2_wb_bound``), unit test ``core_wb_bound``, assertion in ``kls_wb_bound``
    * - C7
      - Reads served no_alloc are counted neither as hits nor as misses, so the hit rate reads too high under load.
      - wrong counts
