@@ -668,6 +668,7 @@ async def noalloc_unique_bound(dut):
     written = collections.deque()
     waiting = {1: set(), 2: set()}
     peak = {1: 0, 2: 0, "total": 0}
+    counted = set()
     flood_txns, other_txns = [], []
 
     def step():
@@ -679,8 +680,8 @@ async def noalloc_unique_bound(dut):
                 lines.discard(line)
         for part, txns in ((1, flood_txns), (2, other_txns)):
             for txn in txns:
-                if txn.no_alloc and txn.answered_at_port is not None and not getattr(txn, "counted", False):
-                    txn.counted = True
+                if txn.no_alloc and txn.answered_at_port is not None and id(txn) not in counted:
+                    counted.add(id(txn))
                     waiting[part].add(txn.line)
             peak[part] = max(peak[part], len(waiting[part]))
         peak["total"] = max(peak["total"], len(waiting[1]) + len(waiting[2]))
