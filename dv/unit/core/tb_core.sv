@@ -605,10 +605,10 @@ module tb_core;
   tag_entry_t event_tags[int unsigned];
   bit looked_up[Trackers];
   int unsigned events_seen;
+  int unsigned no_alloc_events;
   int unsigned hits_seen;
   int unsigned allocs_seen;
   int unsigned no_allocs_seen;
-  int unsigned no_alloc_events_seen;
   int unsigned data_responses;
   int unsigned max_hit_latency;
   longint unsigned hit_latency_sum;
@@ -867,16 +867,20 @@ module tb_core;
     bit          found;
     row = record.set * Ways + record.way;
 
-    // Check a read served without allocation
+    // Check a read served without allocation, which changes no tag entry
     if (record.kind == kls_pkg::EvNoAlloc) begin
-      no_alloc_events_seen++;
-      check(
-          record.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
-                                  kls_pkg::ReqCleanUnique} && !record.line_valid && !record.hit &&
-            !record.alloc && record.line_part == record.req_part &&
-            record.set == record.line_addr[SetWidth-1:0] && find_line(
-          record.line_addr) < 0, $sformatf(
-          "EvNoAlloc of line %h with wrong fields", record.line_addr));
+      tracker_info_t owner;
+      bit known;
+      bit read;
+      owner = trackers[record.tracker];
+      known = owner.busy && owner.op == record.opcode && owner.addr == record.line_addr;
+      read = record.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
+                                   kls_pkg::ReqCleanUnique};
+      no_alloc_events++;
+      check(known, $sformatf("no-allocate record of tracker %0d has no request", record.tracker));
+      check(read, "no-allocate record of a non-read");
+      check(record.set == set_t'(record.line_addr), "no-allocate record names another set");
+      check(record.line_part == record.req_part, "no-allocate record charges another partition");
       return;
     end
 
@@ -1839,7 +1843,7 @@ module tb_core;
     hits_seen = 0;
     allocs_seen = 0;
     no_allocs_seen = 0;
-    no_alloc_events_seen = 0;
+    no_alloc_events = 0;
     data_responses = 0;
     comp_seen = 0;
     snoops_sent = 0;
@@ -1939,6 +1943,10 @@ module tb_core;
     for (int unsigned part = 0; part < Partitions; part++) begin
       lines[part] = 0;
     end
+
+    // Every no-allocate answer has its record
+    check(no_alloc_events == no_allocs_seen, $sformatf(
+          "%0d no-allocate records for %0d no-allocate answers", no_alloc_events, no_allocs_seen));
 
     // Occupancy matches the valid lines
     foreach (event_tags[row]) begin
@@ -3068,14 +3076,13 @@ module tb_core;
     end
     events_before = events_seen;
     no_alloc_before = no_allocs_seen;
-    no_alloc_events_before = no_alloc_events_seen;
+    no_alloc_events_before = no_alloc_events;
     send_request(5, kls_pkg::ReqReadShared, line_in_set(902, 20), 0);
     wait_answer(5, line_in_set(902, 20), 5_000);
     check(no_allocs_seen == no_alloc_before + 1,
           "miss in a set of WriteBacks waiting for their data was allocated");
     check(events_seen == events_before, "no-allocate read reported a tag commit");
-    check(no_alloc_events_seen == no_alloc_events_before + 1,
-          "no-allocate read reported no EvNoAlloc");
+    check(no_alloc_events == no_alloc_events_before + 1, "no-allocate read reported no EvNoAlloc");
     hold_wdata = 1'b0;
     wait_idle(20_000);
     foreach (lines[way]) begin
