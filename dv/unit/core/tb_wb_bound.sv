@@ -1,4 +1,5 @@
 // Writeback entry bound testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 
 module tb_wb_bound;
@@ -14,18 +15,7 @@ module tb_wb_bound;
   localparam longint unsigned WatchdogCycles = 100_000;
 
   // Clock, reset and cycle count
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_wb_bound: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_CLOCK("tb_wb_bound", 5, WatchdogCycles)
 
   // Device under test
   logic                    take_valid;
@@ -51,48 +41,18 @@ module tb_wb_bound;
   // Reference state
   // The buffer entries are busy or free. A marked entry belongs to a no-allocate unique read of
   // its owner partition and counts against the limits until the buffer shows it free.
-  bit          busy             [   Entries];
-  bit          marked           [   Entries];
-  int unsigned owner            [   Entries];
+  bit          busy        [   Entries];
+  bit          marked      [   Entries];
+  int unsigned owner       [   Entries];
   bit          total_full;
-  bit          expect_full      [Partitions];
-  bit          expect_freed     [Partitions];
-  int unsigned errors = 0;
-  int unsigned cases_passed = 0;
-  int unsigned cases_failed = 0;
-  int unsigned case_errors;
-  string       case_name;
+  bit          expect_full [Partitions];
+  bit          expect_freed[Partitions];
   int unsigned takes;
   int unsigned refusals;
   int unsigned peak_total;
   int unsigned peak_part;
 
-  // Report a failed check
-  function automatic void check(bit condition, string message);
-    if (!condition) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("tb_wb_bound: ERROR at cycle %0d in %s: %s", cycle, case_name, message);
-      end
-    end
-  endfunction
-
-  // Start and end a test case
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("tb_wb_bound: case %s", name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      cases_passed++;
-      $display("tb_wb_bound: case %s passed", case_name);
-    end else begin
-      cases_failed++;
-      $display("tb_wb_bound: case %s FAILED with %0d errors", case_name, errors - case_errors);
-    end
-  endtask
+  `KLS_UNIT_CASES("tb_wb_bound", 20, cycle)
 
   // Count marked entries
   function automatic int unsigned marked_of(int part);
@@ -299,13 +259,7 @@ module tb_wb_bound;
     take_part  = '0;
     case_limits();
     case_random();
-    $display("tb_wb_bound: %0d passed, %0d failed", cases_passed, cases_failed);
-    if (cases_failed == 0) begin
-      $display("tb_wb_bound: PASS");
-    end else begin
-      $error("tb_wb_bound: FAIL");
-    end
-    $finish;
+    `KLS_UNIT_VERDICT("tb_wb_bound")
   end
 
 endmodule
