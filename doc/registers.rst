@@ -557,10 +557,12 @@ bit itself, but the reports that filled the queue do.
    * - 12
      - snoop ack or CompAck that nothing expected
    * - 13
-     - write data for a tracker that awaits none   * - 14
+     - write data for a tracker that awaits none, or an I/O write beat out of its place
+   * - 14
      - suspect table full
    * - 15
      - entry deleted by the suspect table
+
 The ingress of a slice reports one unknown opcode per cycle, so two malformed requests in the
 same cycle, one on each request port, count once.
 
