@@ -112,3 +112,33 @@ class Bench:
         self.aw(ident, line, s=s)
         self.w(value, s=s)
         self.b(ident, s=s)
+
+    # I/O channels
+
+    def io_req(self, txn, opcode, line, source=0, target=0, target_core=None, s=0):
+        self.model.io_req(s, encode("io_req", {
+            "txn_id": txn, "target_core": target_core or 0,
+            "target_core_valid": int(target_core is not None), "target_part": target,
+            "source_part": source, "addr": self.addr(line), "opcode": opcode}, self.build))
+
+    def io_rsp(self, txn, tracker, kind, beat=0, data=0, poison=0, s=0):
+        self.model.io_rsp(s, encode("io_rsp", {
+            "last": int(kind == 2 and beat == BEATS_PER_LINE - 1), "poison": poison,
+            "data": data, "beat": beat, "tracker": tracker, "txn_id": txn, "rsp": kind},
+            self.build))
+
+    def io_wdata(self, tracker, value, poison=0, s=0):
+        for beat, part in enumerate(beats_of(value)):
+            self.model.io_wdata(s, encode("io_wdata", {
+                "last": int(beat == BEATS_PER_LINE - 1), "poison": (poison >> beat) & 1,
+                "data": part, "beat": beat, "tracker": tracker}, self.build))
+
+    def io_read_data(self, txn, tracker, value, poison=0, s=0):
+        for beat, part in enumerate(beats_of(value)):
+            self.io_rsp(txn, tracker, 2, beat=beat, data=part, poison=(poison >> beat) & 1, s=s)
+
+    def no_alloc(self, line, tracker, opcode, req_part=0, line_part=0, s=0):
+        self.model.event(s, encode("event", {
+            "kind": EventKind.NO_ALLOC, "opcode": opcode, "req_part": req_part,
+            "tracker": tracker, "set": self.build.set_of(line), "line_addr": line,
+            "line_part": line_part}, self.build))

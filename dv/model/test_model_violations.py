@@ -2,8 +2,8 @@
 
 import pytest
 
-from kls_model import (CoreOp, CoreRsp, DataResp, DirMode, Err, SnpOp, StimulusError,
-                       Violation)
+from kls_model import (CoreOp, CoreRsp, DataResp, DirMode, Err, IoOp, IoRsp, ReqOp, SnpOp,
+                       StimulusError, Violation)
 from model_bench import Bench, pattern
 from test_model_flows import LINE, OTHER, fill_shared
 
@@ -146,8 +146,14 @@ def test_stash_quota_exceeded():
     bench = Bench(stash_served=True)
     bench.init()
     bench.model.set_partition(2, stash_quota=1)
-    bench.commit(LINE, 0, tracker=1, part=2, stash=1, alloc=1)
-    flagged("occupancy", bench.commit, LINE + 0x400, 1, tracker=2, part=2, stash=1, alloc=1)
+    bench.model.set_stash_permit(2, 0b0100)
+    for txn, line in ((1, LINE), (2, LINE + 0x400)):
+        bench.io_req(txn, IoOp.IO_WRITE, line, source=2, target=2)
+        bench.io_rsp(txn, txn, IoRsp.IO_RSP_PULL)
+        bench.io_wdata(txn, pattern(line, 9))
+    stash = {"part": 2, "stash": 1, "dirty": 1, "alloc": 1, "opcode": ReqOp.IO_WRITE}
+    bench.commit(LINE, 0, tracker=1, **stash)
+    flagged("occupancy", bench.commit, LINE + 0x400, 1, tracker=2, **stash)
 
 
 # Deleted entries

@@ -145,6 +145,17 @@ class ReqOp(IntEnum):
     DELETE = 7
 
 
+class IoOp(IntEnum):
+    IO_WRITE = 0
+    IO_READ = 1
+
+
+class IoRsp(IntEnum):
+    IO_RSP_PULL = 0
+    IO_RSP_COMP = 1
+    IO_RSP_DATA = 2
+
+
 class DirMode(IntEnum):
     NONE = 0
     OWNER = 1
@@ -158,6 +169,7 @@ class EventKind(IntEnum):
     DELETED = 2
     ERROR = 3
     INIT_DONE = 4
+    NO_ALLOC = 5
 
 
 class Err(IntEnum):

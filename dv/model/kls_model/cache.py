@@ -4,34 +4,15 @@ from collections import Counter
 from dataclasses import dataclass, field
 
 from .build import (BEATS_PER_LINE, Ack, CoreOp, CoreRsp, DataResp, DirMode, Err, EventKind,
-                    SnpOp, build_by_name, line_from_beats, line_of)
+                    ReqOp, SnpOp, build_by_name, line_from_beats, line_of)
+from .checks import StimulusError, Violation
+from .checks import checked as _checked
 from .golden import GoldenMemory, same_line
+from .io import IoRules
 from .payload import decode, fields
 
 READS = (CoreOp.READ_SHARED, CoreOp.READ_UNIQUE, CoreOp.CLEAN_UNIQUE)
 TRACKED_ERRORS = (Err.AXI_WRITE, Err.BAD_OPCODE, Err.BAD_ACK, Err.BAD_WRITE_DATA)
-
-
-class Violation(Exception):
-    """A message or event that the specification does not allow."""
-
-    def __init__(self, check, slice_index, line, text, cycle=None):
-        self.check = check
-        self.slice = slice_index
-        self.line = line
-        self.text = text
-        self.cycle = cycle
-        where = f"slice {slice_index}" if slice_index is not None else "cache"
-        if line is not None:
-            where += f" line {line:#x}"
-        if cycle is not None:
-            where += f" cycle {cycle}"
-        self.others = []
-        super().__init__(f"[{check}] {where}: {text}")
-
-
-class StimulusError(Exception):
-    """The testbench reported something the model cannot follow (a testbench bug)."""
 
 
 @dataclass(frozen=True)
@@ -246,25 +227,7 @@ class SliceState:
         return sum(1 for held in self.pool.values() if held.part == part)
 
 
-def _checked(method):
-    def wrapper(self, *args, **kwargs):
-        self._found = []
-        self.now += 1
-        result = method(self, *args, **kwargs)
-        found, self._found = self._found, []
-        if found and self.raise_on_violation:
-            first = found[0]
-            first.others = found[1:]
-            if first.others:
-                first.args = (str(first) + "".join(f"; also {item}" for item in first.others),)
-            raise first
-        return result
-    wrapper.__doc__ = method.__doc__
-    wrapper.__name__ = method.__name__
-    return wrapper
-
-
-class CacheModel:
+class CacheModel(IoRules):
     """Reference model of every slice of one build, fed with observed transfers.
 
     Call one method per transfer or event, in the order they happen. Within one
@@ -287,6 +250,7 @@ class CacheModel:
         default = PartConfig((1 << self.build.ways) - 1, 0, self.build.sets * self.build.ways)
         self.part_cfgs = [[default] for _ in range(self.build.partitions)]
         self.injected = Counter()
+        self._io_config_reset()
         self._reset_state()
 
     def _reset_state(self):
@@ -297,6 +261,7 @@ class CacheModel:
         self.seen_errors = Counter()
         self.axi_read_error_bursts = 0
         self.axi_read_error_beats = 0
+        self._io_reset()
 
     # Violation reporting
 
@@ -350,6 +315,7 @@ class CacheModel:
         """Drop superseded partition settings once no operation can still use them."""
         for part in range(self.build.partitions):
             del self.part_cfgs[part][1:]
+        self._io_settle()
 
     def add_deleted(self, slice_index, set_index, way):
         """Mark a tag entry deleted (the cache confirmed the deletion)."""
@@ -371,6 +337,7 @@ class CacheModel:
         self._reset_state()
         default = PartConfig((1 << self.build.ways) - 1, 0, self.build.sets * self.build.ways)
         self.part_cfgs = [[default] for _ in range(self.build.partitions)]
+        self._io_config_reset()
 
     # Queries
 
@@ -473,6 +440,7 @@ class CacheModel:
                         f"tracker changed from {request.tracker} to {tracker} within a request")
             return
         self._tracker_reused(slice_index, tracker)
+        self._io_tracker_reused(slice_index, tracker)
         other = state.bound.get(tracker)
         self._check("protocol", other is None, slice_index, request.line,
                     f"tracker {tracker} answers core {request.core} while it still holds "
@@ -665,6 +633,7 @@ class CacheModel:
         request.answered = True
         request.no_alloc = no_alloc
         request.resp = data["resp"]
+        self._io_core_read(slice_index, request)
 
     def _check_not_snooped(self, slice_index, request):
         state = self.slices[slice_index]
@@ -887,6 +856,8 @@ class CacheModel:
         kind = Ack(ack["ack"])
         core = ack["core"]
         # Match a snoop ack to its snoop
+        if kind in (Ack.ACK_NO_DATA, Ack.ACK_DATA) and self._io_hint_ack(slice_index, ack):
+            return
         if kind in (Ack.ACK_NO_DATA, Ack.ACK_DATA):
             snoop = state.open_snoops.get(ack["id"])
             if snoop is None or core not in snoop.targets or core in snoop.acked:
@@ -937,6 +908,9 @@ class CacheModel:
         if self.slice_of is not None:
             self._check("payload", self.slice_of(line) == slice_index, slice_index, line,
                         "snoop on a slice that does not own the line")
+        if snp["opcode"] == SnpOp.STASH_HINT:
+            self._io_hint(slice_index, snp, line, targets)
+            return
         self._tracker_reused(slice_index, snp["snoop_id"])
         self._settle_writes(slice_index, line)
         # Check the targets against every core the line may still have
@@ -979,7 +953,7 @@ class CacheModel:
         event = self._payload("event", payload)
         state = self.slices[slice_index]
         kind = event["kind"]
-        self._check("payload", kind <= EventKind.INIT_DONE, slice_index, None,
+        self._check("payload", kind <= EventKind.NO_ALLOC, slice_index, None,
                     f"unknown event kind {kind}")
         if event["err"]:
             self._error_event(slice_index, event["err"])
@@ -996,6 +970,8 @@ class CacheModel:
             state.occupancy = [0] * self.build.partitions
         elif kind == EventKind.COMMIT:
             self._commit(slice_index, event)
+        elif kind == EventKind.NO_ALLOC:
+            self._io_no_alloc(slice_index, event)
         elif kind == EventKind.DELETED:
             place = (event["set"], event["way"])
             state.deleted.add(place)
@@ -1088,7 +1064,7 @@ class CacheModel:
             self._check("payload", event["alloc"] == 1 and event["hit"] == 0, slice_index, line,
                         f"new line in way {way} reported with alloc {event['alloc']} "
                         f"hit {event['hit']}")
-            part = event["req_part"]
+            part = self._io_alloc_part(slice_index, event)
             self._check("occupancy", new.part == part, slice_index, line,
                         f"line allocated for partition {part} is marked partition {new.part}")
             reason = self._alloc_reason(slice_index, set_index, way, part, old, new.line)
@@ -1124,6 +1100,7 @@ class CacheModel:
             self._bind(slice_index, evict, tracker)
             self._take_effect(slice_index, evict)
             self._settle(slice_index, evict)
+        self._io_commit(slice_index, event, old, new)
         self._update_no_way(slice_index)
 
     def _settle_before_commit(self, slice_index, event, old, new):
@@ -1195,7 +1172,9 @@ class CacheModel:
         if old_pool:
             held = state.pool.get(old.payload)
             if held is not None and held.line == old.line:
-                if same and new.mode == DirMode.NONE:
+                if same and new.mode == DirMode.NONE and opcode == ReqOp.IO_WRITE:
+                    pass
+                elif same and new.mode == DirMode.NONE:
                     remaining = set(held.cores) - state.leaving(line)
                     self._check("outcome", opcode in (CoreOp.EVICT, CoreOp.WRITE_BACK)
                                 and not held.bad and not remaining, slice_index, line,
@@ -1332,6 +1311,8 @@ class CacheModel:
                     and request.line not in state.where
                     and not (request.answered and request.no_alloc)):
                 misses.setdefault(request.line, request)
+        for fill in self._io_fills(slice_index, line):
+            misses.setdefault(fill.line, fill)
         return list(misses.values())
 
     def _all_taken(self, slice_index, set_index, ways, fills):
@@ -1364,6 +1345,7 @@ class CacheModel:
             if (request.opcode in READS and not request.no_way_seen and not request.answered
                     and self._no_way(slice_index, request.line, request.part)):
                 request.no_way_seen = True
+        self._io_update_no_way(slice_index)
 
     # Private cache holders
 
@@ -1546,6 +1528,7 @@ class CacheModel:
                     pending = record.prior.required(self.build) - record.invalidated
                     self._check("snoop", not pending, index, record.line,
                                 f"replaced line never invalidated in cores {sorted(pending)}")
+        self._io_finish()
         # Compare the error log with its causes
         for code in TRACKED_ERRORS:
             self._check("error-log", self.seen_errors[code] == self.expected_errors[code],
