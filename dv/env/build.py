@@ -95,6 +95,17 @@ class ReqOp(enum.IntEnum):
     DELETE = 7
 
 
+class IoOp(enum.IntEnum):
+    WRITE = 0
+    READ = 1
+
+
+class IoRsp(enum.IntEnum):
+    PULL = 0
+    COMP = 1
+    DATA = 2
+
+
 class DirMode(enum.IntEnum):
     NONE = 0
     OWNER = 1
@@ -108,6 +119,7 @@ class EventKind(enum.IntEnum):
     DELETED = 2
     ERROR = 3
     INIT_DONE = 4
+    NO_ALLOC = 5
 
 
 class Err(enum.IntEnum):

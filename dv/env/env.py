@@ -22,6 +22,7 @@ from .build import (
 )
 from .checkers import Golden, Holders, ModelBridge
 from .core import CoreModel, Txn
+from .io import IoChannels
 from .memory import SliceMemory, flat_memory
 from .port import SlicePort, value
 from .regs import Registers
@@ -98,6 +99,7 @@ class Env:
         self.memories = [SliceMemory(self, index, self.memory) for index in range(SLICES)]
         self.ports = [SlicePort(self, index) for index in range(SLICES)]
         self.cores = [CoreModel(self, index) for index in range(CORES)]
+        self.io = IoChannels(self)
         self.apb = ApbMaster(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
         self.regs = Registers(self)
 
@@ -216,6 +218,7 @@ class Env:
             memory.reset()
         for core in self.cores:
             core.reset()
+        self.io.reset()
         self.ring.clear()
         self.ring_last.clear()
         self.holders.clear()
@@ -236,6 +239,7 @@ class Env:
             self.touched.clear()
             for port in self.ports:
                 port.sample(in_reset)
+            self.io.sample(in_reset)
             self.touched.discard(None)
             for line in self.touched:
                 holders = self.holders.of(line)
@@ -253,13 +257,17 @@ class Env:
             # A sender picks the partition to present from this cycle's ready bits, which
             # the registers show only once the edge has settled
             choosing = [port for port in self.ports if not in_reset and port.choosing()]
-            if choosing:
+            io_choosing = not in_reset and self.io.choosing()
+            if choosing or io_choosing:
                 await ReadOnly()
                 for port in choosing:
                     port.ready_now = value(port.h["core_req_ready"])
+                if io_choosing:
+                    self.io.read_ready()
                 await Timer(1, unit="ps")
             for port in self.ports:
                 port.drive(in_reset)
+            self.io.drive(in_reset)
             if not in_reset and self.busy() and self.cycle - self.last_progress > self.watchdog_cycles:
                 self.check(False, f"watchdog: no transfer for {self.watchdog_cycles} cycles with work outstanding; "
                                   f"{self.describe_outstanding()}")
@@ -269,13 +277,14 @@ class Env:
 
     def busy(self):
         return (any(core.txns for core in self.cores) or any(not port.idle() for port in self.ports)
-                or bool(self.ring))
+                or bool(self.ring) or self.io.busy())
 
     def describe_outstanding(self, limit=6):
         txns = [txn for core in self.cores for txn in core.txns.values()]
         txns.sort(key=lambda txn: txn.issued)
         text = "; ".join(repr(txn) for txn in txns[:limit])
-        return f"{len(txns)} requests open, oldest: {text}"
+        io = f"; {self.io.describe()}" if self.io.busy() else ""
+        return f"{len(txns)} requests open, oldest: {text}{io}"
 
     async def cycles(self, count):
         for _ in range(count):
@@ -396,6 +405,8 @@ class Env:
                 held = self.model.model.pool_used(slice_index, part)
                 self.check(used == held, f"POOL_USED of partition {part} in slice {slice_index} reads {used}, "
                                          f"the event shadow holds {held} pool entries")
+        if self.features["io"]:
+            await self.io.check_counters()
         violations = self.model.call("finish", memory=self.memory_line, holders=self.holders.of)
         self.model.collect()
         stats = self.model.stats()

@@ -387,6 +387,9 @@ class SlicePort:
                 self.env.check(event.set == event.line_addr & 0x3FF,
                                f"slice {self.index}: EvCommit set {event.set} for line {event.line_addr:#x}")
             self.env.touched.add(event.line_addr)
+            self.env.io.on_event(self.index, event)
+        elif event.kind == EventKind.NO_ALLOC:
+            self.env.io.on_event(self.index, event)
         elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
 

@@ -133,6 +133,8 @@ class Registers:
         model_fields = {name: value for name, value in fields.items() if name in MODEL_FIELDS}
         if model_fields:
             self.env.model.call("set_partition", part, **model_fields)
+        if "stash_permit" in fields:
+            self.env.model.call("set_stash_permit", part, fields["stash_permit"])
 
     async def open_configuration(self):
         """Let any partition use every tracker that is not kept for maintenance."""
