@@ -1,0 +1,151 @@
+"""Isolation of one partition from the traffic of the others"""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from env import EXCLUSIVE, PARTITIONS, SHARED, CoreOp, Env, line_in  # noqa: E402
+from env.streams import Stream  # noqa: E402
+
+RS = CoreOp.READ_SHARED
+WAY_MASKS = [0x03, 0x0C, 0x30, 0xC0]
+TRACE_CORES = (0, 1)
+TRACE_SEED = 2024
+TRACE_LENGTH = 2000
+TRACE_SETS = 32
+OUTSTANDING = 4
+
+# Targets of the requirements
+HIT_RATE_DROP = 1.0
+LATENCY_RISE = 0.20
+
+
+def trace_lines(first_set):
+    """One line per set and slice, so the trace fills half of partition 0's two ways."""
+    return [line_in(slice_index, first_set + number, 0) for number in range(TRACE_SETS) for slice_index in (0, 1)]
+
+
+def trace_order():
+    rng = random.Random(TRACE_SEED)
+    return [rng.randrange(TRACE_SETS * 2) for _ in range(TRACE_LENGTH)]
+
+
+class Replay:
+    """Reads the trace in order, each line always from the same core, a few reads in flight per core."""
+
+    def __init__(self, env, lines, order):
+        self.env = env
+        self.pending = {core: [] for core in TRACE_CORES}
+        for index in order:
+            self.pending[TRACE_CORES[index % len(TRACE_CORES)]].append(lines[index])
+        self.txns = []
+        env.cycle_hooks.append(self.step)
+
+    def step(self):
+        env = self.env
+        for core in TRACE_CORES:
+            model = env.cores[core]
+            for line in [line for line, entry in model.lines.items()
+                         if entry[0] in (SHARED, EXCLUSIVE) and line not in model.by_line]:
+                model.drop(line)
+            queue = self.pending[core]
+            if queue and model.outstanding() < OUTSTANDING and model.can_issue(RS, queue[0]):
+                self.txns.append(model.issue(RS, queue.pop(0)))
+
+    def done(self):
+        return not any(self.pending.values()) and all(txn.done.is_set() for txn in self.txns)
+
+    def stop(self):
+        self.env.cycle_hooks.remove(self.step)
+
+
+async def hit_counts(env):
+    hits = misses = 0
+    for slice_index in (0, 1):
+        hits += await env.regs.counter(slice_index, 0, "hits")
+        misses += await env.regs.counter(slice_index, 0, "misses")
+    return hits, misses
+
+
+async def measure(env, first_set, label):
+    """Replay the trace on its own copy of the lines; return hit rate in percent and mean latency."""
+    lines = trace_lines(first_set)
+    env.prefill(lines)
+    before = await hit_counts(env)
+    replay = Replay(env, lines, trace_order())
+    await env.until(replay.done, 60000, f"the {label} replay")
+    replay.stop()
+    after = await hit_counts(env)
+    hits = after[0] - before[0]
+    misses = after[1] - before[1]
+    mine = {id(txn) for txn in replay.txns}
+    latencies = [latency for part, latency, port_txn in env.latencies
+                 if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
+    env.check(hits + misses == TRACE_LENGTH, f"{label}: HITS and MISSES of partition 0 rose by {hits} and "
+                                             f"{misses}, the trace has {TRACE_LENGTH} reads")
+    env.check(len(latencies) == TRACE_LENGTH, f"{label}: {len(latencies)} data responses for {TRACE_LENGTH} reads")
+    rate = 100.0 * hits / max(1, hits + misses)
+    mean = sum(latencies) / max(1, len(latencies))
+    env.log.info("FIGURE isolation %s: hit rate %.2f%% (%d hits, %d misses), mean slice latency %.2f cycles",
+                 label, rate, hits, misses, mean)
+    return rate, mean
+
+
+@cocotb.test()
+async def isolation(dut):
+    """A partition's hit rate and slice latency beside three partitions streaming misses and stashes."""
+    env = Env(dut, seed=121, name="isolation")
+    env.directed()
+    env.io.enable()
+    env.core_part = [0, 0, 1, 1, 2, 2, 3, 3]
+
+    async def configure():
+        for part in range(PARTITIONS):
+            await env.regs.set_partition(part, way_mask=WAY_MASKS[part], stash_quota=2)
+
+    await env.bring_up(configure)
+    await env.io.wait_open()
+    alone = await measure(env, 100, "alone")
+    await env.drain()
+
+    # Three partitions stream misses and stashes at full rate over the same sets
+    fresh = (line_in(number % 2, 300 + number % TRACE_SETS, 1 + number // 64) for number in range(1000000))
+    streams = Stream(env, cores=range(2, 8), outstanding=8, fresh=fresh)
+    stash_lines = [(line_in(slice_index, 300 + number % TRACE_SETS, 5000 + number // TRACE_SETS)
+                    for number in range(1000000)) for slice_index in (0, 1)]
+
+    def stashes():
+        if env.in_reset:
+            return
+        for port in env.io.ports:
+            while len(port.queue) + len(port.open) < 24:
+                part = 1 + env.rng.randrange(3)
+                line = next(stash_lines[port.index])
+                env.prefill([line])
+                env.io.write(line, source=part, target=part)
+
+    env.cycle_hooks.append(stashes)
+    streams.start()
+    await env.cycles(500)
+    beside = await measure(env, 300, "beside")
+    streams.stop()
+    env.cycle_hooks.remove(stashes)
+    await env.drain()
+
+    drop = alone[0] - beside[0]
+    rise = (beside[1] - alone[1]) / alone[1] if alone[1] else float("inf")
+    stashed = sum(1 for txn in env.io.txns if txn.outcome == "stash")
+    env.log.info("FIGURE isolation: hit rate fell by %.2f points (target at most %.1f), mean latency rose by %.1f%% "
+                 "(target at most %.0f%%); %d stashes and %d misses of the other partitions",
+                 drop, HIT_RATE_DROP, 100 * rise, 100 * LATENCY_RISE, stashed, len(streams.txns))
+    env.check(stashed > 100 and len(streams.txns) > 100,
+              f"the other partitions made only {stashed} stashes and {len(streams.txns)} misses")
+    env.check(drop <= HIT_RATE_DROP, f"hit rate fell by {drop:.2f} points beside the others, at most "
+                                     f"{HIT_RATE_DROP} allowed")
+    env.check(rise <= LATENCY_RISE, f"mean slice latency rose by {100 * rise:.1f}% beside the others, at most "
+                                    f"{100 * LATENCY_RISE:.0f}% allowed")
+    await env.finish(sweep=False)
