@@ -309,7 +309,7 @@ async def stash_flood_beside_hits(dut):
     hits = Stream(env, cores=[0, 1], outstanding=8, lines=hot)
     fresh = (line_in(0, 600 + number % 8, 1 + number // 8) for number in range(100000))
     misses = Stream(env, cores=[2, 3, 4], outstanding=2, fresh=fresh, op=RU, drop=False)
-    flood_lines = (line_in(number % 2, 700 + number % 64, 1 + number // 128) for number in range(100000))
+    flood_lines = (line_in(number % 2, 700 + (number // 2) % 64, 1 + number // 128) for number in range(100000))
     io_lines = [(line_in(slice_index, 800 + number % 64, 1 + number // 64) for number in range(100000))
                 for slice_index in (0, 1)]
 

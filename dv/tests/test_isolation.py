@@ -113,7 +113,7 @@ async def isolation(dut):
     await env.drain()
 
     # Three partitions stream misses and stashes at full rate over the same sets
-    fresh = (line_in(number % 2, 300 + number % TRACE_SETS, 1 + number // 64) for number in range(1000000))
+    fresh = (line_in(number % 2, 300 + (number // 2) % TRACE_SETS, 1 + number // 64) for number in range(1000000))
     streams = Stream(env, cores=range(2, 8), outstanding=8, fresh=fresh)
     stash_lines = [(line_in(slice_index, 300 + number % TRACE_SETS, 5000 + number // TRACE_SETS)
                     for number in range(1000000)) for slice_index in (0, 1)]
