@@ -136,6 +136,7 @@ class SlicePort:
         self.ready_low_cycles = [0] * PARTITIONS
         self.data_count = 0
         self.error_events = []
+        self.no_alloc_events = []
         self.snoop_log = []
         self.init_done = False
         self.init_done_cycle = None
@@ -389,6 +390,7 @@ class SlicePort:
             self.env.touched.add(event.line_addr)
             self.env.io.on_event(self.index, event)
         elif event.kind == EventKind.NO_ALLOC:
+            self.no_alloc_events.append(event)
             self.env.io.on_event(self.index, event)
         elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
