@@ -27,6 +27,7 @@ class IoTxn:
         self.tracker = None
         self.data = 0
         self.poison = 0
+        self.misplaced = {}
         self.pulled = None
         self.beats_sent = 0
         self.outcome = None
@@ -163,13 +164,21 @@ class IoPort:
             self.free_ids.append(txn.txn_id)
             self.channels.finish_txn(txn)
 
+    def _beat_fields(self, txn, position):
+        """Payload of one write data beat; a misplaced beat carries a wrong beat field and no poison."""
+        if txn is None:
+            return {"last": int(position == BEATS - 1), "poison": 0, "data": 0, "beat": position,
+                    "tracker": self.raw_tracker}
+        field = txn.misplaced.get(position, position)
+        poison = 0 if position in txn.misplaced else (txn.poison >> position) & 1
+        return {"last": int(position == BEATS - 1), "poison": poison, "data": beat_of(txn.data, position),
+                "beat": field, "tracker": txn.tracker}
+
     def _on_write_beat(self, txn, beat):
         env = self.env
         env.progress()
-        tracker = txn.tracker if txn is not None else self.raw_tracker
-        fields = {"last": int(beat == BEATS - 1), "poison": (txn.poison >> beat) & 1 if txn else 0,
-                  "data": beat_of(txn.data, beat) if txn else 0, "beat": beat, "tracker": tracker}
-        env.trace(self.index, "io_wd", f"tracker {tracker} beat {beat}")
+        fields = self._beat_fields(txn, beat)
+        env.trace(self.index, "io_wd", f"tracker {fields['tracker']} beat {fields['beat']}")
         env.model.call("io_wdata", self.index, fields)
         if txn is not None:
             txn.beats_sent += 1
@@ -290,12 +299,8 @@ class IoPort:
                         self.pulls.remove(pull)
                     self.presented_beat = (txn, beat)
             if self.presented_beat is not None:
-                txn, beat = self.presented_beat
-                self.h["io_wdata_tracker"].value = txn.tracker if txn is not None else self.raw_tracker
-                self.h["io_wdata_beat"].value = beat
-                self.h["io_wdata_last"].value = int(beat == BEATS - 1)
-                self.h["io_wdata_data"].value = beat_of(txn.data, beat) if txn is not None else 0
-                self.h["io_wdata_poison"].value = (txn.poison >> beat) & 1 if txn is not None else 0
+                for name, field in self._beat_fields(*self.presented_beat).items():
+                    self.h["io_wdata_" + name].value = field
         self.h["io_wdata_valid"].value = 1 if self.presented_beat is not None else 0
 
         # Response ready
@@ -343,11 +348,16 @@ class IoChannels:
         env.golden.touch(line)
         return txn
 
-    def write(self, line, source, target=None, target_core=None, data=None, poison=0, delay=0):
-        """Send an IoWrite of a whole line; random data unless given."""
+    def write(self, line, source, target=None, target_core=None, data=None, poison=0, delay=0, misplaced=None):
+        """Send an IoWrite of a whole line; random data unless given.
+
+        ``misplaced`` maps a beat's position to a wrong ``beat`` field. The slice keeps such a beat
+        at its position with its poison bit set, so the line's expected poison includes it.
+        """
         txn = self._issue(IoOp.WRITE, line, source, target, target_core, delay)
         txn.data = self.env.rng.getrandbits(LINE_BITS) if data is None else data
-        txn.poison = poison
+        txn.misplaced = dict(misplaced or {})
+        txn.poison = poison | sum(1 << position for position in txn.misplaced)
         return txn
 
     def read(self, line, source, delay=0):

@@ -3,7 +3,7 @@
 import pytest
 
 from kls_model import (Ack, CoreOp, DataResp, DirMode, Err, IoOp, IoRsp, ReqOp, SnpOp, Violation,
-                       beats_of)
+                       beats_of, encode)
 from model_bench import Bench, pattern
 
 LINE = 0x1234
@@ -42,7 +42,7 @@ def io_write(bench, txn, line, value, source=0, target=0, target_core=None, trac
     bench.io_wdata(txn if tracker is None else tracker, value)
 
 
-def stash_commit(bench, line, way, tracker, target, alloc=1, source=None):
+def stash_commit(bench, line, way, tracker, target, alloc=0, source=None):
     bench.commit(line, way, tracker=tracker, part=target, req_part=source if source is not None
                  else target, stash=1, dirty=1, alloc=alloc, opcode=WRITE)
 
@@ -167,7 +167,7 @@ def test_in_place_update_invalidates_the_owner():
     bench.snoop(30, [5], LINE, SnpOp.SNP_INVALIDATE)
     bench.model.check_holders(LINE, {5: "E"})
     bench.acks(30, [5])
-    stash_commit(bench, LINE, 3, tracker=30, target=1, alloc=0)
+    stash_commit(bench, LINE, 3, tracker=30, target=1)
     bench.io_rsp(2, 30, COMP)
     assert bench.model.stashes(0, 1) == 1
     assert bench.model.occupancy(0, 1) == 1
@@ -316,6 +316,22 @@ def test_malformed_io_input_is_expected_in_the_log():
         bench.error(Err.BAD_OPCODE)
     for _ in range(4):
         bench.error(Err.BAD_WRITE_DATA)
+    assert bench.model.finish() == []
+
+
+def test_misplaced_write_beat_is_poisoned_and_logged():
+    bench = started(p0={"stash_quota": 1})
+    bench.io_req(1, IoOp.IO_WRITE, LINE)
+    bench.io_rsp(1, 1, PULL)
+    value = pattern(LINE, 6)
+    for position, part in enumerate(beats_of(value)):
+        field = 2 if position == 1 else position
+        bench.model.io_wdata(0, encode("io_wdata", {"last": int(position == 3), "data": part, "beat": field,
+                                                    "tracker": 1}, bench.build))
+    stash_commit(bench, LINE, 0, tracker=1, target=0)
+    bench.io_rsp(1, 1, COMP)
+    assert bench.model.golden.current(LINE) == (value, 0b0010)
+    bench.error(Err.BAD_WRITE_DATA)
     assert bench.model.finish() == []
 
 

@@ -151,7 +151,7 @@ def test_stash_quota_exceeded():
         bench.io_req(txn, IoOp.IO_WRITE, line, source=2, target=2)
         bench.io_rsp(txn, txn, IoRsp.IO_RSP_PULL)
         bench.io_wdata(txn, pattern(line, 9))
-    stash = {"part": 2, "stash": 1, "dirty": 1, "alloc": 1, "opcode": ReqOp.IO_WRITE}
+    stash = {"part": 2, "stash": 1, "dirty": 1, "opcode": ReqOp.IO_WRITE}
     bench.commit(LINE, 0, tracker=1, **stash)
     flagged("occupancy", bench.commit, LINE + 0x400, 1, tracker=2, **stash)
 

@@ -258,9 +258,19 @@ async def malformed_io_input(dut):
     env.log.info("logged: %d ErrBadOpcode, %d ErrBadWriteData", len(opcodes), len(data))
     env.check(len(opcodes) == 2, f"2 ErrBadOpcode expected, {len(opcodes)} logged")
     env.check(len(data) == 4, f"4 ErrBadWriteData expected (one per beat), {len(data)} logged")
+
+    # A beat with a wrong beat field is kept at its place, poisoned
+    misplaced = await env.io.run_write(line, source=0, misplaced={1: 2}, limit=3000)
+    read = await env.io.run_read(line, source=1, limit=3000)
+    env.log.info("IoWrite with beat 1 sent as beat 2: %s; IoRead poison %#x", misplaced, read.poison)
+    env.check(read.poison == 0b0010, f"IoRead returned poison {read.poison:#x}, beat 1 poisoned expected")
+    env.check(len(env.errors_seen(Err.BAD_WRITE_DATA)) == 5, "the misplaced beat was not logged as ErrBadWriteData")
+
+    # Ordinary I/O goes on
     write = await env.io.run_write(line, source=0, limit=3000)
     read = await env.io.run_read(line, source=1, limit=3000)
-    env.check(read.data == write.data, "IoRead after the malformed input did not return the IoWrite data")
+    env.check(read.data == write.data and read.poison == 0, "IoRead after the malformed input did not return the "
+                                                            "IoWrite data")
     await env.finish()
 
 

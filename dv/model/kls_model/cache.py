@@ -1092,7 +1092,9 @@ class CacheModel(IoRules):
         # Check an allocation against the partition rules
         placed = new.valid and (not old.valid or old.line != new.line)
         if placed:
-            self._check("payload", event["alloc"] == 1 and event["hit"] == 0, slice_index, line,
+            # A stash is placed by a fill pass, which reports alloc clear
+            alloc = int(event["opcode"] != ReqOp.IO_WRITE)
+            self._check("payload", event["alloc"] == alloc and event["hit"] == 0, slice_index, line,
                         f"new line in way {way} reported with alloc {event['alloc']} "
                         f"hit {event['hit']}")
             part = self._io_alloc_part(slice_index, event)

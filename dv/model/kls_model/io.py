@@ -157,10 +157,13 @@ class IoRules:
                 or request.released):
             self.expected_errors[Err.BAD_WRITE_DATA] += 1
             return
-        if beat["beat"] != len(request.beats) or beat["last"] != (beat["beat"] == 3):
-            raise StimulusError(f"I/O write data beat {beat['beat']} (last {beat['last']}) after "
-                                f"{len(request.beats)} beats of {request}")
-        request.beats[beat["beat"]] = (beat["data"], beat["poison"])
+        # A beat out of its place is kept at its place, poisoned, and logged
+        position = len(request.beats)
+        poison = beat["poison"]
+        if beat["beat"] != position or beat["last"] != (position == BEATS_PER_LINE - 1):
+            self.expected_errors[Err.BAD_WRITE_DATA] += 1
+            poison = 1
+        request.beats[position] = (beat["data"], poison)
         if len(request.beats) == BEATS_PER_LINE:
             request.data_complete = True
             self._io_update_no_way(slice_index)
