@@ -16,6 +16,14 @@ RU = CoreOp.READ_UNIQUE
 SPLIT = [0, 0, 0, 0, 1, 1, 1, 1]
 
 
+def line_stream(slice_index, first_set, sets, first_number):
+    """Distinct lines of one slice, spread over a range of sets."""
+    number = 0
+    while True:
+        yield line_in(slice_index, first_set + number % sets, first_number + number // sets)
+        number += 1
+
+
 async def start(dut, seed, name, configure=None, core_part=None):
     env = Env(dut, seed=seed, name=name)
     env.directed()
@@ -40,8 +48,8 @@ def stash_hints(env, line):
 
 
 async def counters(env, slice_index, part):
-    stashes = await env.regs.counter(slice_index, part, "stashes")
-    memory = await env.regs.counter(slice_index, part, "stash_memory")
+    stashes = await env.io.counter(slice_index, part, "stashes")
+    memory = await env.io.counter(slice_index, part, "stash_memory")
     env.log.info("slice %d partition %d: STASHES %d, STASH_MEMORY %d", slice_index, part, stashes, memory)
     return stashes, memory
 
@@ -320,8 +328,7 @@ async def stash_flood_beside_hits(dut):
     fresh = (line_in(0, 600 + number % 8, 1 + number // 8) for number in range(100000))
     misses = Stream(env, cores=[2, 3, 4], outstanding=2, fresh=fresh, op=RU, drop=False)
     flood_lines = (line_in(number % 2, 700 + (number // 2) % 64, 1 + number // 128) for number in range(100000))
-    io_lines = [(line_in(slice_index, 800 + number % 64, 1 + number // 64) for number in range(100000))
-                for slice_index in (0, 1)]
+    io_lines = [line_stream(slice_index, 800, 64, 1) for slice_index in (0, 1)]
 
     def flood():
         if env.in_reset:

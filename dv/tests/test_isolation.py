@@ -24,6 +24,14 @@ HIT_RATE_DROP = 1.0
 LATENCY_RISE = 0.20
 
 
+def line_stream(slice_index, first_set, sets, first_number):
+    """Distinct lines of one slice, spread over a range of sets."""
+    number = 0
+    while True:
+        yield line_in(slice_index, first_set + number % sets, first_number + number // sets)
+        number += 1
+
+
 def trace_lines(first_set):
     """One line per set and slice, so the trace fills half of partition 0's two ways."""
     return [line_in(slice_index, first_set + number, 0) for number in range(TRACE_SETS) for slice_index in (0, 1)]
@@ -115,8 +123,7 @@ async def isolation(dut):
     # Three partitions stream misses and stashes at full rate over the same sets
     fresh = (line_in(number % 2, 300 + (number // 2) % TRACE_SETS, 1 + number // 64) for number in range(1000000))
     streams = Stream(env, cores=range(2, 8), outstanding=8, fresh=fresh)
-    stash_lines = [(line_in(slice_index, 300 + number % TRACE_SETS, 5000 + number // TRACE_SETS)
-                    for number in range(1000000)) for slice_index in (0, 1)]
+    stash_lines = [line_stream(slice_index, 300, TRACE_SETS, 5000) for slice_index in (0, 1)]
 
     def stashes():
         if env.in_reset:
