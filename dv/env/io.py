@@ -493,14 +493,6 @@ class IoChannels:
 
     # Counters
 
-    async def counter(self, slice_index, part, name):
-        """Read a counter register; an error response fails the test and reads as None."""
-        try:
-            return await self.env.regs.counter(slice_index, part, name)
-        except Exception as error:  # noqa: BLE001 (cocotbext-apb raises its own error type)
-            self.env.check(False, f"reading {name.upper()} of partition {part} in slice {slice_index} failed: {error}")
-            return None
-
     async def check_counters(self):
         """Compare STASHES and STASH_MEMORY of every slice and partition with the model."""
         model = self.env.model.model
@@ -508,7 +500,7 @@ class IoChannels:
             for part in range(PARTITIONS):
                 for name, expected in (("stashes", model.stashes(slice_index, part)),
                                        ("stash_memory", model.stash_memory(slice_index, part))):
-                    counted = await self.counter(slice_index, part, name)
+                    counted = await self.env.regs.counter(slice_index, part, name)
                     self.env.check(counted == expected,
                                    f"{name.upper()} of partition {part} in slice {slice_index} reads {counted}, "
                                    f"the model counts {expected}")

@@ -48,8 +48,8 @@ def stash_hints(env, line):
 
 
 async def counters(env, slice_index, part):
-    stashes = await env.io.counter(slice_index, part, "stashes")
-    memory = await env.io.counter(slice_index, part, "stash_memory")
+    stashes = await env.regs.counter(slice_index, part, "stashes")
+    memory = await env.regs.counter(slice_index, part, "stash_memory")
     env.log.info("slice %d partition %d: STASHES %d, STASH_MEMORY %d", slice_index, part, stashes, memory)
     return stashes, memory
 
