@@ -350,3 +350,29 @@ def test_no_alloc_for_io_read_is_flagged():
     bench = started()
     bench.io_req(7, IoOp.IO_READ, LINE)
     flagged("outcome", bench.no_alloc, LINE, 11, ReqOp.IO_READ)
+
+
+# Ways held by stashes in flight
+
+def test_stash_in_flight_holds_the_last_way():
+    bench = started(p0={"stash_quota": 2, "way_mask": 0x01})
+    bench.req(0, 1, CoreOp.READ_SHARED, SAME_SET)
+    io_write(bench, 1, LINE, pattern(LINE, 1))
+    bench.no_alloc(SAME_SET, 4, ReqOp.READ_SHARED)
+    bench.ar(4, SAME_SET)
+    bench.r(4, SAME_SET)
+    bench.data(0, 1, 4, DataResp.DATA_SHARED, SAME_SET, no_alloc=1)
+    bench.compack(4, 0)
+    stash_commit(bench, LINE, 0, tracker=1, target=0)
+    bench.io_rsp(1, 1, COMP)
+    assert bench.model.finish() == []
+
+
+def test_io_read_keeps_the_stash_bit():
+    bench = started(p0={"stash_quota": 1})
+    value = pattern(LINE, 2)
+    io_write(bench, 1, LINE, value)
+    stash_commit(bench, LINE, 0, tracker=1, target=0)
+    bench.io_rsp(1, 1, COMP)
+    bench.io_req(2, IoOp.IO_READ, LINE)
+    flagged("outcome", bench.commit, LINE, 0, tracker=3, dirty=1, opcode=ReqOp.IO_READ)
