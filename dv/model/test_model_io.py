@@ -376,3 +376,16 @@ def test_io_read_keeps_the_stash_bit():
     bench.io_rsp(1, 1, COMP)
     bench.io_req(2, IoOp.IO_READ, LINE)
     flagged("outcome", bench.commit, LINE, 0, tracker=3, dirty=1, opcode=ReqOp.IO_READ)
+
+
+def test_stash_in_flight_counts_against_the_quota():
+    bench = started(p0={"stash_quota": 1})
+    io_write(bench, 1, LINE, pattern(LINE, 1))
+    second = pattern(SAME_SET, 1)
+    io_write(bench, 2, SAME_SET, second)
+    bench.no_alloc(SAME_SET, 2, WRITE)
+    bench.write_line(2, SAME_SET, second)
+    bench.io_rsp(2, 2, COMP)
+    stash_commit(bench, LINE, 0, tracker=1, target=0)
+    bench.io_rsp(1, 1, COMP)
+    assert bench.model.finish() == []

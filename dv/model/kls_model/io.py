@@ -525,21 +525,29 @@ class IoRules:
                     or request.decided is not None):
                 continue
             set_index = self.build.set_of(request.line)
-            if self._stashed_in_set(slice_index, set_index, request.target) >= min(
-                    self.stash_quota(request.target)):
+            count = (self._stashed_in_set(slice_index, set_index, request.target)
+                     + len(self._io_fills(slice_index, request.line, set_index, request.target)))
+            if count >= min(self.stash_quota(request.target)):
                 request.quota_full_seen = True
             if request.line not in state.where and self._no_way(slice_index, request.line,
                                                                 request.target):
                 request.no_way_seen = True
 
-    def _io_fills(self, slice_index, line):
-        """Undecided stashes of other lines, which may hold a way already."""
+    def _io_fills(self, slice_index, line, set_index=None, target=None):
+        """Undecided stashes of other lines, which may hold a way already.
+
+        With ``set_index`` and ``target``, only those of that set and target partition, which
+        count against the target's stash quota from their allocation decision on.
+        """
         state = self.slices[slice_index]
         fills = []
         for request in self.io_slices[slice_index].by_tracker.values():
             if (request.opcode == IoOp.IO_WRITE and request.decided is None
-                    and request.line != line and request.line not in state.where
-                    and self._permitted(request.source, request.target)[0]):
+                    and request.data_complete and request.line != line
+                    and request.line not in state.where
+                    and self._permitted(request.source, request.target)[0]
+                    and set_index in (None, self.build.set_of(request.line))
+                    and target in (None, request.target)):
                 fills.append(Fill(request.line, request.target))
         return fills
 
