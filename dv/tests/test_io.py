@@ -65,11 +65,7 @@ async def stash_hit_in_place(dut):
     async def configure(env):
         await env.regs.set_partition(0, stash_quota=2)
 
-    env = Env(dut, seed=101, name="stash_in_place")
-    env.directed()
-    env.io.enable()
-    await env.bring_up(lambda: configure(env))
-    await env.io.wait_open()
+    env = await start(dut, 101, "stash_in_place", configure)
     line = line_in(0, 40, 0)
     env.prefill([line])
     await env.run(1, RS, line)
@@ -104,12 +100,7 @@ async def stash_hit_in_other_partition_way(dut):
         await env.regs.set_partition(0, way_mask=0x0F, stash_permit=0b0011)
         await env.regs.set_partition(1, way_mask=0xF0, stash_quota=2)
 
-    env = Env(dut, seed=102, name="stash_other_way")
-    env.directed()
-    env.io.enable()
-    env.core_part = SPLIT
-    await env.bring_up(lambda: configure(env))
-    await env.io.wait_open()
+    env = await start(dut, 102, "stash_other_way", configure, SPLIT)
     line = line_in(1, 41, 0)
     env.prefill([line])
     await env.run(0, RS, line)
