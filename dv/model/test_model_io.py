@@ -389,3 +389,14 @@ def test_stash_in_flight_counts_against_the_quota():
     stash_commit(bench, LINE, 0, tracker=1, target=0)
     bench.io_rsp(1, 1, COMP)
     assert bench.model.finish() == []
+
+
+def test_txn_id_reused_while_the_hint_is_open():
+    bench = started(p0={"stash_quota": 2})
+    stashed_with_hint(bench, 6)
+    bench.io_rsp(1, 1, COMP)
+    bench.io_req(1, IoOp.IO_READ, SAME_SET)
+    bench.snoop(1, [6], LINE, SnpOp.STASH_HINT)
+    bench.ack(1, 6, Ack.ACK_NO_DATA)
+    bench.io_read_data(1, 2, pattern(SAME_SET))
+    assert bench.model.finish() == []

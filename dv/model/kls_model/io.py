@@ -60,6 +60,7 @@ class Fill:
 class IoSlice:
     def __init__(self):
         self.by_txn = {}
+        self.lingering = []
         self.by_tracker = {}
         self.hints = {}
         self.reading = None
@@ -121,7 +122,8 @@ class IoRules:
     def open_io(self, slice_index=None):
         indices = range(self.build.slices) if slice_index is None else [slice_index]
         return [request for index in indices
-                for request in self.io_slices[index].by_txn.values()]
+                for request in list(self.io_slices[index].by_txn.values())
+                + self.io_slices[index].lingering]
 
     # I/O request channel
 
@@ -294,15 +296,25 @@ class IoRules:
     # Retirement
 
     def _io_try_close(self, slice_index, request):
-        """Forget a request that has sent all its responses and whose hint is acked."""
+        """Forget a request that has sent all its responses and whose hint is acked.
+
+        The sender may reuse the txn_id from the last response on, so a write that still
+        waits for the ack of its StashHint is kept apart until then.
+        """
         io = self.io_slices[slice_index]
-        if not request.comp or request.hint_waiting:
+        if not request.comp:
             return
-        if request.opcode == IoOp.IO_WRITE and request.decided == "stash" and request.hint_wanted:
-            if not request.hint_sent:
-                return
+        if io.by_txn.get(request.txn_id) is request:
+            del io.by_txn[request.txn_id]
+        hint_due = (request.opcode == IoOp.IO_WRITE and request.decided == "stash"
+                    and request.hint_wanted and not request.hint_sent)
+        if request.hint_waiting or hint_due:
+            if request not in io.lingering:
+                io.lingering.append(request)
+            return
+        if request in io.lingering:
+            io.lingering.remove(request)
         self._io_release(slice_index, request)
-        io.by_txn.pop(request.txn_id, None)
 
     def _io_release(self, slice_index, request):
         """Free the tracker of an I/O request, as _retire does for a core request."""
@@ -567,7 +579,7 @@ class IoRules:
 
     def _io_finish(self):
         for index, io in enumerate(self.io_slices):
-            for request in io.by_txn.values():
+            for request in list(io.by_txn.values()) + io.lingering:
                 if request.opcode == IoOp.IO_WRITE and request.comp:
                     text = "StashHint never sent or acked"
                 else:
