@@ -196,6 +196,7 @@ class SliceState:
         self.write_lines = {}
         self.write_data = []
         self.pool = {}
+        self.freed = {}
         self.misses = [0] * build.partitions
 
     def entry(self, set_index, way):
@@ -1104,6 +1105,8 @@ class CacheModel(IoRules):
             self._check("occupancy", reason is None, slice_index, line, reason or "")
         if old.valid and (not new.valid or old.line != new.line):
             self._remove(slice_index, place, old, tracker)
+        if old.valid and not new.valid:
+            state.freed[place] = self.now
         # Remember the state a tracker found, then update the shadow
         if new.valid:
             record_key = (tracker, new.line)
@@ -1275,6 +1278,9 @@ class CacheModel(IoRules):
         misses = self._misses_in_flight(slice_index, line)
         fills = [miss for miss in misses if self.build.set_of(miss.line) == set_index]
         growth = sum(1 for miss in misses if miss.part == part)
+        since = min([request.arrived for request in state.requests.values() if request.line == line]
+                    + [request.arrived for request in self.open_io(slice_index) if request.line == line]
+                    + [self.now])
         for cfg in self.part_cfgs[part]:
             if not (cfg.way_mask >> way) & 1:
                 reasons.append(f"way {way} is outside way mask {cfg.way_mask:#x} of "
@@ -1292,10 +1298,12 @@ class CacheModel(IoRules):
             if old.valid and old.part == part and state.occupancy[part] + growth >= cfg.max_lines:
                 return None
             if old.valid:
+                # A way freed after the request arrived may postdate its victim choice
                 free = [other for other in range(self.build.ways)
                         if other != way and (cfg.way_mask >> other) & 1
                         and (set_index, other) not in state.deleted
-                        and not state.entry(set_index, other).valid]
+                        and not state.entry(set_index, other).valid
+                        and state.freed.get((set_index, other), -1) < since]
                 if free and not self._all_taken(slice_index, set_index, free, fills):
                     reasons.append(f"replaced a valid line while way {free[0]} was invalid "
                                    f"and no miss in flight could hold it")
