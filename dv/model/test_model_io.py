@@ -400,3 +400,14 @@ def test_txn_id_reused_while_the_hint_is_open():
     bench.ack(1, 6, Ack.ACK_NO_DATA)
     bench.io_read_data(1, 2, pattern(SAME_SET))
     assert bench.model.finish() == []
+
+
+def test_stash_in_flight_forbids_the_update_in_place():
+    bench = started(p1={"stash_quota": 1})
+    owned_by(bench, 5, 1)
+    io_write(bench, 3, SAME_SET, pattern(SAME_SET, 1), source=1, target=1, tracker=31)
+    io_write(bench, 2, LINE, pattern(LINE, 4), source=1, target=1, tracker=30)
+    bench.snoop(30, [5], LINE, SnpOp.SNP_INVALIDATE)
+    bench.acks(30, [5])
+    bench.commit(LINE, 3, tracker=30, valid=0, opcode=WRITE, part=1)
+    assert bench.model.occupancy(0, 1) == 0

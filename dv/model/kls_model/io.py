@@ -437,8 +437,9 @@ class IoRules:
                         + ("after its outcome" if request.decided else "before its data arrived"))
             request.dropped = True
             in_mask = all((cfg.way_mask >> event["way"]) & 1 for cfg in self.part_cfgs[target])
-            room = self._stashed_in_set(slice_index, set_index, target) < min(
-                self.stash_quota(target))
+            count = (self._stashed_in_set(slice_index, set_index, target)
+                     + len(self._io_fills(slice_index, request.line, set_index, target)))
+            room = count < min(self.stash_quota(target))
             self._check("outcome", not (every and old.part == target and in_mask and room),
                         slice_index, line,
                         f"{request} dropped a line of partition {target} in way {event['way']} "
