@@ -125,6 +125,7 @@ module tb_core;
   wb_idx_t wb_commit_idx;
   logic wb_commit_write;
   logic wb_freed;
+  logic [WbEntries-1:0] wb_free;
   line_addr_t cmp_addr;
   logic cmp_wb_hit;
   wb_idx_t cmp_wb_idx;
@@ -262,6 +263,7 @@ module tb_core;
       .wb_commit_idx_o    (wb_commit_idx),
       .wb_commit_write_o  (wb_commit_write),
       .wb_freed_i         (wb_freed),
+      .wb_free_i          (wb_free),
       .cmp_addr_o         (cmp_addr),
       .cmp_wb_hit_i       (cmp_wb_hit),
       .cmp_wb_idx_i       (cmp_wb_idx),
@@ -1730,6 +1732,9 @@ module tb_core;
     pw_done_valid = pw_done_queue.size() > 0;
     pw_done_idx = (pw_done_queue.size() > 0) ? pw_idx_t'(pw_done_queue[0]) : '0;
     wb_freed = wb_freed_next;
+    for (int unsigned index = 0; index < WbEntries; index++) begin
+      wb_free[index] = !wb_entries[index].busy;
+    end
 
     // Directory
     snp_avail = !block_snoop &&
@@ -3013,6 +3018,7 @@ module tb_core;
     line_addr_t lines[Ways];
     int unsigned events_before;
     int unsigned no_alloc_before;
+    int unsigned no_alloc_events_before;
     start_test("writeback_order");
 
     // Send a WriteBack behind the same core's ReadUnique that waits for its CompAck
@@ -3068,13 +3074,15 @@ module tb_core;
     while (wb_pulled.size() < Ways) begin
       @(posedge clk);
     end
-    events_before   = events_seen;
+    events_before = events_seen;
     no_alloc_before = no_allocs_seen;
+    no_alloc_events_before = no_alloc_events;
     send_request(5, kls_pkg::ReqReadShared, line_in_set(902, 20), 0);
     wait_answer(5, line_in_set(902, 20), 5_000);
     check(no_allocs_seen == no_alloc_before + 1,
           "miss in a set of WriteBacks waiting for their data was allocated");
     check(events_seen == events_before, "no-allocate read reported a tag commit");
+    check(no_alloc_events == no_alloc_events_before + 1, "no-allocate read reported no EvNoAlloc");
     hold_wdata = 1'b0;
     wait_idle(20_000);
     foreach (lines[way]) begin
