@@ -147,9 +147,3 @@ class Bench:
     def io_read_data(self, txn, tracker, value, poison=0, s=0):
         for beat, part in enumerate(beats_of(value)):
             self.io_rsp(txn, tracker, 2, beat=beat, data=part, poison=(poison >> beat) & 1, s=s)
-
-    def no_alloc(self, line, tracker, opcode, req_part=0, line_part=0, s=0):
-        self.model.event(s, encode("event", {
-            "kind": EventKind.NO_ALLOC, "opcode": opcode, "req_part": req_part,
-            "tracker": tracker, "set": self.build.set_of(line), "line_addr": line,
-            "line_part": line_part}, self.build))

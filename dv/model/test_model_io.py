@@ -113,7 +113,7 @@ def test_denied_stash_goes_to_memory():
     bench = started(p1={"stash_quota": 2})
     new = pattern(LINE, 2)
     io_write(bench, 1, LINE, new, source=0, target=1)
-    bench.no_alloc(LINE, 1, WRITE, req_part=0, line_part=1)
+    bench.no_alloc(LINE, 1, WRITE, 0, line_part=1)
     bench.write_line(1, LINE, new)
     bench.io_rsp(1, 1, COMP)
     assert bench.model.stash_memory(0, 1) == 1
@@ -125,7 +125,7 @@ def test_memory_outcome_beside_a_free_way_is_flagged():
     bench = started(p1={"stash_quota": 1})
     permit(bench, 0, 0b0011)
     io_write(bench, 1, LINE, pattern(LINE, 2), source=0, target=1)
-    flagged("outcome", bench.no_alloc, LINE, 1, WRITE, req_part=0, line_part=1)
+    flagged("outcome", bench.no_alloc, LINE, 1, WRITE, 0, line_part=1)
 
 
 def test_over_quota_stash_goes_to_memory():
@@ -135,7 +135,7 @@ def test_over_quota_stash_goes_to_memory():
     bench.io_rsp(1, 1, COMP)
     second = pattern(SAME_SET, 1)
     io_write(bench, 2, SAME_SET, second)
-    bench.no_alloc(SAME_SET, 2, WRITE)
+    bench.no_alloc(SAME_SET, 2, WRITE, 0)
     bench.write_line(2, SAME_SET, second)
     bench.io_rsp(2, 2, COMP)
     assert bench.model.stashes(0, 0) == 1
@@ -251,7 +251,7 @@ def test_missing_stash_hint_is_flagged():
 def test_stash_hint_after_memory_outcome_is_flagged():
     bench = started()
     io_write(bench, 1, LINE, pattern(LINE, 1), target_core=2)
-    bench.no_alloc(LINE, 1, WRITE)
+    bench.no_alloc(LINE, 1, WRITE, 0)
     flagged("snoop", bench.snoop, 1, [2], LINE, SnpOp.STASH_HINT)
 
 
@@ -349,7 +349,7 @@ def test_comp_before_the_outcome_is_flagged():
 def test_no_alloc_for_io_read_is_flagged():
     bench = started()
     bench.io_req(7, IoOp.IO_READ, LINE)
-    flagged("outcome", bench.no_alloc, LINE, 11, ReqOp.IO_READ)
+    flagged("outcome", bench.no_alloc, LINE, 11, ReqOp.IO_READ, 0)
 
 
 # Ways held by stashes in flight
@@ -358,7 +358,6 @@ def test_stash_in_flight_holds_the_last_way():
     bench = started(p0={"stash_quota": 2, "way_mask": 0x01})
     bench.req(0, 1, CoreOp.READ_SHARED, SAME_SET)
     io_write(bench, 1, LINE, pattern(LINE, 1))
-    bench.no_alloc(SAME_SET, 4, ReqOp.READ_SHARED)
     bench.ar(4, SAME_SET)
     bench.r(4, SAME_SET)
     bench.data(0, 1, 4, DataResp.DATA_SHARED, SAME_SET, no_alloc=1)
@@ -383,7 +382,7 @@ def test_stash_in_flight_counts_against_the_quota():
     io_write(bench, 1, LINE, pattern(LINE, 1))
     second = pattern(SAME_SET, 1)
     io_write(bench, 2, SAME_SET, second)
-    bench.no_alloc(SAME_SET, 2, WRITE)
+    bench.no_alloc(SAME_SET, 2, WRITE, 0)
     bench.write_line(2, SAME_SET, second)
     bench.io_rsp(2, 2, COMP)
     stash_commit(bench, LINE, 0, tracker=1, target=0)
