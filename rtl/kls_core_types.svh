@@ -19,6 +19,7 @@
     line_addr_t addr; \
     core_t core; \
     part_t part; \
+    part_t target_part; \
     txn_t txn; \
     way_t way; \
     logic hit; \
@@ -51,6 +52,9 @@
     logic no_alloc; \
     logic other_wb; \
     wb_idx_t other_wb_idx; \
+    logic io_send; \
+    logic io_comp; \
+    logic io_redo; \
   } report_t;
 
 `endif

@@ -46,6 +46,11 @@ module kls_dir_decide #(
     output kls_pkg::snp_op_e                 snoop_op_o,
     output logic             [Cfg.cores-1:0] snoop_targets_o,
 
+    // I/O requests: drop the line, send it to the I/O channel, look up again
+    output logic drop_o,
+    output logic io_send_o,
+    output logic io_redo_o,
+
     // Allocation on a read miss
     output logic                 alloc_o,
     output logic [Cfg.cores-1:0] victim_targets_o,
@@ -89,6 +94,7 @@ module kls_dir_decide #(
     return clusters;
   endfunction
 
+  logic       io_op;
   core_vec_t  line_holders;
   core_vec_t  requester;
   core_vec_t  others;
@@ -104,7 +110,9 @@ module kls_dir_decide #(
   assign line_holders = entry_pool ? pool_vector_i : holders(
       entry.valid, entry.dir_mode, entry.dir
   );
-  assign requester = core_vec_t'(1) << core_i;
+  // An I/O request holds no private copy, so it is never its own snoop target
+  assign io_op = op_i == kls_pkg::ReqIoWrite || op_i == kls_pkg::ReqIoRead;
+  assign requester = io_op ? '0 : core_vec_t'(1) << core_i;
   assign others = line_holders & ~requester;
   assign owned_by_requester = entry.valid && entry.dir_mode == kls_pkg::DirOwner &&
       core_t'(entry.dir) == core_i;
@@ -132,8 +140,45 @@ module kls_dir_decide #(
     pool_write_o = 1'b0;
     pool_write_vector_o = line_holders | requester;
     pool_free_o = 1'b0;
+    drop_o = 1'b0;
+    io_send_o = 1'b0;
+    io_redo_o = 1'b0;
 
-    if (pass_i == kls_pkg::PassComplete && op_i == kls_pkg::ReqWriteBack) begin
+    if (op_i == kls_pkg::ReqIoWrite) begin
+      // Drop the slice copy once no private copy is left, then look up again
+      if (hit_i && (pass_i == kls_pkg::PassComplete || line_holders == '0)) begin
+        // Keep the tag, so the commit record names the dropped line
+        entry_write_o = 1'b1;
+        updated.valid = 1'b0;
+        updated.dirty = 1'b0;
+        updated.stash = 1'b0;
+        updated.poison = '0;
+        updated.dir_mode = kls_pkg::DirNone;
+        updated.dir = '0;
+        drop_o = 1'b1;
+        io_redo_o = 1'b1;
+        pool_free_o = entry_pool;
+      end else if (hit_i) begin
+        snoop_o = 1'b1;
+        snoop_op_o = kls_pkg::SnpInvalidate;
+        snoop_targets_o = line_holders;
+      end
+    end else if (op_i == kls_pkg::ReqIoRead) begin
+      // Keep the owner's dirty data in the slice, and leave the directory as it is
+      if (pass_i == kls_pkg::PassComplete) begin
+        io_send_o = 1'b1;
+        data_from_buffer_o = ack_data_i;
+        entry_write_o = ack_data_i;
+        write_data_o = ack_data_i;
+        updated.dirty = entry.dirty || ack_data_i;
+      end else if (hit_i && entry.dir_mode == kls_pkg::DirOwner) begin
+        snoop_o = 1'b1;
+        snoop_op_o = kls_pkg::SnpShared;
+        snoop_targets_o = line_holders;
+      end else if (hit_i) begin
+        io_send_o = 1'b1;
+      end
+    end else if (pass_i == kls_pkg::PassComplete && op_i == kls_pkg::ReqWriteBack) begin
       // Write the pulled data if the sender still owns the line
       comp_rsp_o  = 1'b1;
       comp_type_o = kls_pkg::RspWbComp;

@@ -34,6 +34,17 @@ module kls_line_buf #(
     input logic [   kls_pkg::LineWidth-1:0] fwd_data_i,
     input logic [kls_pkg::BeatsPerLine-1:0] fwd_poison_i,
 
+    // I/O write beats, and array lines for I/O reads
+    input logic                             iobeat_valid_i,
+    input logic [         TrackerWidth-1:0] iobeat_trk_i,
+    input logic [       BeatIndexWidth-1:0] iobeat_index_i,
+    input logic [   kls_pkg::BeatWidth-1:0] iobeat_data_i,
+    input logic                             iobeat_poison_i,
+    input logic                             ioline_valid_i,
+    input logic [         TrackerWidth-1:0] ioline_trk_i,
+    input logic [   kls_pkg::LineWidth-1:0] ioline_data_i,
+    input logic [kls_pkg::BeatsPerLine-1:0] ioline_poison_i,
+
     // Read ports
     input  logic [         TrackerWidth-1:0] pipe_trk_i,
     output logic [   kls_pkg::LineWidth-1:0] pipe_data_o,
@@ -43,7 +54,10 @@ module kls_line_buf #(
     output logic [kls_pkg::BeatsPerLine-1:0] out_poison_o,
     input  logic [         TrackerWidth-1:0] wb_trk_i,
     output logic [   kls_pkg::LineWidth-1:0] wb_data_o,
-    output logic [kls_pkg::BeatsPerLine-1:0] wb_poison_o
+    output logic [kls_pkg::BeatsPerLine-1:0] wb_poison_o,
+    input  logic [         TrackerWidth-1:0] io_trk_i,
+    output logic [   kls_pkg::LineWidth-1:0] io_data_o,
+    output logic [kls_pkg::BeatsPerLine-1:0] io_poison_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -73,6 +87,15 @@ module kls_line_buf #(
   trk_t                                                          forward_trk_q;
   beats_t                                                        forward_data_q;
   poison_t                                                       forward_poison_q;
+  logic                                                          iobeat_valid_q;
+  trk_t                                                          iobeat_trk_q;
+  beat_index_t                                                   iobeat_index_q;
+  beat_t                                                         iobeat_data_q;
+  logic                                                          iobeat_poison_q;
+  logic                                                          ioline_valid_q;
+  trk_t                                                          ioline_trk_q;
+  beats_t                                                        ioline_data_q;
+  poison_t                                                       ioline_poison_q;
 
   // Buffers
   logic        [Trackers-1:0][Beats-1:0][kls_pkg::BeatWidth-1:0] data_q;
@@ -85,11 +108,15 @@ module kls_line_buf #(
       wdata_valid_q   <= 1'b0;
       ack_valid_q     <= 1'b0;
       forward_valid_q <= 1'b0;
+      iobeat_valid_q  <= 1'b0;
+      ioline_valid_q  <= 1'b0;
     end else begin
       rbeat_valid_q   <= rbeat_valid_i;
       wdata_valid_q   <= wdata_valid_i;
       ack_valid_q     <= ack_valid_i;
       forward_valid_q <= fwd_valid_i;
+      iobeat_valid_q  <= iobeat_valid_i;
+      ioline_valid_q  <= ioline_valid_i;
     end
   end
 
@@ -115,11 +142,24 @@ module kls_line_buf #(
       forward_data_q   <= fwd_data_i;
       forward_poison_q <= fwd_poison_i;
     end
+    if (iobeat_valid_i) begin
+      iobeat_trk_q    <= iobeat_trk_i;
+      iobeat_index_q  <= iobeat_index_i;
+      iobeat_data_q   <= iobeat_data_i;
+      iobeat_poison_q <= iobeat_poison_i;
+    end
+    if (ioline_valid_i) begin
+      ioline_trk_q    <= ioline_trk_i;
+      ioline_data_q   <= ioline_data_i;
+      ioline_poison_q <= ioline_poison_i;
+    end
   end
 
   // Write staged data beat by beat
   // Ack data overrides pulled data, which overrides a memory beat, when they meet on one line. A
-  // forwarded line replaces a memory read, so it never meets a memory beat or ack data.
+  // forwarded line replaces a memory read, so it never meets a memory beat or ack data. An I/O
+  // write takes its beats before its lookup and an I/O read its array line after it, so neither
+  // meets another write of its tracker.
   always_ff @(posedge clk_i) begin
     for (int unsigned tracker = 0; tracker < Trackers; tracker++) begin
       for (int unsigned beat = 0; beat < Beats; beat++) begin
@@ -136,6 +176,13 @@ module kls_line_buf #(
                      rbeat_index_q == beat_index_t'(beat)) begin
           data_q[tracker][beat]   <= rbeat_data_q;
           poison_q[tracker][beat] <= rbeat_poison_q;
+        end else if (ioline_valid_q && ioline_trk_q == trk_t'(tracker)) begin
+          data_q[tracker][beat]   <= ioline_data_q[beat];
+          poison_q[tracker][beat] <= ioline_poison_q[beat];
+        end else if (iobeat_valid_q && iobeat_trk_q == trk_t'(tracker) &&
+                     iobeat_index_q == beat_index_t'(beat)) begin
+          data_q[tracker][beat]   <= iobeat_data_q;
+          poison_q[tracker][beat] <= iobeat_poison_q;
         end
       end
     end
@@ -163,10 +210,12 @@ module kls_line_buf #(
   assign out_poison_o  = poison_view[out_trk_i];
   assign wb_data_o     = data_view[wb_trk_i];
   assign wb_poison_o   = poison_view[wb_trk_i];
+  assign io_data_o     = data_view[io_trk_i];
+  assign io_poison_o   = poison_view[io_trk_i];
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {rbeat_valid_i, wdata_valid_i, ack_valid_i, fwd_valid_i}
+      {rbeat_valid_i, wdata_valid_i, ack_valid_i, fwd_valid_i, iobeat_valid_i, ioline_valid_i}
   ))
   else $error("kls_line_buf: unknown write valid");
   assert property (@(posedge clk_i) disable iff (!rst_ni)

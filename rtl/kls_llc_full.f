@@ -22,6 +22,8 @@ rtl/kls_tracker.sv
 rtl/kls_core.sv
 rtl/kls_data_array.sv
 rtl/kls_line_buf.sv
+rtl/kls_io_wdata.sv
+rtl/kls_io_rsp.sv
 rtl/kls_wb_buffer.sv
 rtl/kls_mem_port.sv
 rtl/kls_directory.sv

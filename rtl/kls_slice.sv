@@ -263,6 +263,34 @@ module kls_slice #(
   way_t pool_error_way;
   logic core_wdata_ready;
 
+  // I/O path
+  logic lb_io_valid;
+  trk_t lb_io_trk;
+  line_t lb_io_data;
+  poison_t lb_io_poison;
+  trk_vec_t io_pull_open;
+  trk_vec_t io_comp_open;
+  trk_vec_t io_send_open;
+  trk_vec_t io_wdata_open;
+  txn_t [Cfg.trackers-1:0] trk_txn;
+  trk_vec_t io_pull_mask;
+  trk_vec_t io_comp_mask;
+  trk_vec_t io_send_mask;
+  trk_vec_t io_wdata_mask;
+  logic iobeat_valid;
+  trk_t iobeat_trk;
+  logic [1:0] iobeat_index;
+  beat_t iobeat_data;
+  logic iobeat_poison;
+  trk_t lb_iorsp_trk;
+  line_t lb_iorsp_data;
+  poison_t lb_iorsp_poison;
+  logic io_wdata_ready;
+  logic io_wdata_error_valid;
+  kls_pkg::err_e io_wdata_error;
+  logic core_wdata_error_valid;
+  kls_pkg::err_e core_wdata_error;
+
   // Ingress
   kls_ingress #(
       .Cfg       (Cfg),
@@ -276,9 +304,9 @@ module kls_slice #(
       .core_req_valid_i(core_req_valid_i),
       .core_req_i      (core_req_i),
       .core_req_ready_o(core_req_ready_o),
-      .io_req_valid_i  (1'b0),
+      .io_req_valid_i  (io_req_valid_i),
       .io_req_i        (io_req_i),
-      .io_req_ready_o  (),
+      .io_req_ready_o  (io_req_ready_o),
       .enable_i        (enable_i),
       .init_done_i     (init_done),
       .part_cfg_i      (part_cfg_i),
@@ -333,6 +361,19 @@ module kls_slice #(
       .lb_wdata_trk_o     (lb_wdata_trk),
       .lb_wdata_o         (lb_wdata),
       .lb_wpoison_o       (lb_wpoison),
+      .lb_io_valid_o      (lb_io_valid),
+      .lb_io_trk_o        (lb_io_trk),
+      .lb_io_data_o       (lb_io_data),
+      .lb_io_poison_o     (lb_io_poison),
+      .io_pull_open_o     (io_pull_open),
+      .io_comp_open_o     (io_comp_open),
+      .io_send_open_o     (io_send_open),
+      .io_wdata_open_o    (io_wdata_open),
+      .txn_o              (trk_txn),
+      .io_pull_mask_i     (io_pull_mask),
+      .io_comp_mask_i     (io_comp_mask),
+      .io_send_mask_i     (io_send_mask),
+      .io_wdata_mask_i    (io_wdata_mask),
       .core_wdata_valid_i (core_wdata_valid_i),
       .core_wdata_i       (core_wdata_i),
       .core_wdata_ready_o (core_wdata_ready),
@@ -418,8 +459,8 @@ module kls_slice #(
       .miss_ready_i       (miss_ready),
       .event_valid_o      (core_event_valid),
       .event_o            (core_event),
-      .wdata_error_valid_o(wdata_error_valid),
-      .wdata_error_o      (wdata_error),
+      .wdata_error_valid_o(core_wdata_error_valid),
+      .wdata_error_o      (core_wdata_error),
       .ack_error_valid_o  (ack_error_valid),
       .ack_error_o        (ack_error),
       .tag_error_valid_o  (tag_error_valid),
@@ -455,35 +496,95 @@ module kls_slice #(
   kls_line_buf #(
       .Cfg(Cfg)
   ) u_line_buf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rbeat_valid_i  (rbeat_valid),
+      .rbeat_trk_i    (rbeat_trk),
+      .rbeat_index_i  (rbeat_index),
+      .rbeat_data_i   (rbeat_data),
+      .rbeat_poison_i (rbeat_poison),
+      .wdata_valid_i  (lb_wdata_valid),
+      .wdata_trk_i    (lb_wdata_trk),
+      .wdata_i        (lb_wdata),
+      .wpoison_i      (lb_wpoison),
+      .ack_valid_i    (lb_ack_valid),
+      .ack_trk_i      (lb_ack_trk),
+      .ack_data_i     (lb_ack_data),
+      .ack_poison_i   (lb_ack_poison),
+      .fwd_valid_i    (fwd_valid),
+      .fwd_trk_i      (fwd_trk),
+      .fwd_data_i     (fwd_data),
+      .fwd_poison_i   (fwd_poison),
+      .iobeat_valid_i (iobeat_valid),
+      .iobeat_trk_i   (iobeat_trk),
+      .iobeat_index_i (iobeat_index),
+      .iobeat_data_i  (iobeat_data),
+      .iobeat_poison_i(iobeat_poison),
+      .ioline_valid_i (lb_io_valid),
+      .ioline_trk_i   (lb_io_trk),
+      .ioline_data_i  (lb_io_data),
+      .ioline_poison_i(lb_io_poison),
+      .pipe_trk_i     (lb_pipe_trk),
+      .pipe_data_o    (lb_pipe_data),
+      .pipe_poison_o  (lb_pipe_poison),
+      .out_trk_i      (lb_out_trk),
+      .out_data_o     (lb_out_data),
+      .out_poison_o   (lb_out_poison),
+      .wb_trk_i       (lb_wb_trk),
+      .wb_data_o      (lb_wb_data),
+      .wb_poison_o    (lb_wb_poison),
+      .io_trk_i       (lb_iorsp_trk),
+      .io_data_o      (lb_iorsp_data),
+      .io_poison_o    (lb_iorsp_poison)
+  );
+
+  // I/O write data
+  kls_io_wdata #(
+      .Cfg       (Cfg),
+      .io_wdata_t(io_wdata_t)
+  ) u_io_wdata (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .io_wdata_valid_i(io_wdata_valid_i && init_done),
+      .io_wdata_i      (io_wdata_i),
+      .io_wdata_ready_o(io_wdata_ready),
+      .open_i          (io_wdata_open),
+      .done_mask_o     (io_wdata_mask),
+      .lb_valid_o      (iobeat_valid),
+      .lb_trk_o        (iobeat_trk),
+      .lb_index_o      (iobeat_index),
+      .lb_data_o       (iobeat_data),
+      .lb_poison_o     (iobeat_poison),
+      .error_valid_o   (io_wdata_error_valid),
+      .error_o         (io_wdata_error)
+  );
+
+  // I/O responses
+  kls_io_rsp #(
+      .Cfg     (Cfg),
+      .io_rsp_t(io_rsp_t)
+  ) u_io_rsp (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .rbeat_valid_i (rbeat_valid),
-      .rbeat_trk_i   (rbeat_trk),
-      .rbeat_index_i (rbeat_index),
-      .rbeat_data_i  (rbeat_data),
-      .rbeat_poison_i(rbeat_poison),
-      .wdata_valid_i (lb_wdata_valid),
-      .wdata_trk_i   (lb_wdata_trk),
-      .wdata_i       (lb_wdata),
-      .wpoison_i     (lb_wpoison),
-      .ack_valid_i   (lb_ack_valid),
-      .ack_trk_i     (lb_ack_trk),
-      .ack_data_i    (lb_ack_data),
-      .ack_poison_i  (lb_ack_poison),
-      .fwd_valid_i   (fwd_valid),
-      .fwd_trk_i     (fwd_trk),
-      .fwd_data_i    (fwd_data),
-      .fwd_poison_i  (fwd_poison),
-      .pipe_trk_i    (lb_pipe_trk),
-      .pipe_data_o   (lb_pipe_data),
-      .pipe_poison_o (lb_pipe_poison),
-      .out_trk_i     (lb_out_trk),
-      .out_data_o    (lb_out_data),
-      .out_poison_o  (lb_out_poison),
-      .wb_trk_i      (lb_wb_trk),
-      .wb_data_o     (lb_wb_data),
-      .wb_poison_o   (lb_wb_poison)
+      .pull_open_i   (io_pull_open),
+      .comp_open_i   (io_comp_open),
+      .send_open_i   (io_send_open),
+      .txn_i         (trk_txn),
+      .pull_mask_o   (io_pull_mask),
+      .comp_mask_o   (io_comp_mask),
+      .send_mask_o   (io_send_mask),
+      .lb_trk_o      (lb_iorsp_trk),
+      .lb_data_i     (lb_iorsp_data),
+      .lb_poison_i   (lb_iorsp_poison),
+      .io_rsp_valid_o(io_rsp_valid_o),
+      .io_rsp_o      (io_rsp_o),
+      .io_rsp_ready_i(io_rsp_ready_i)
   );
+
+  // Share the write-data report between both channels
+  // A bad core line and a bad I/O beat in one cycle give one report.
+  assign wdata_error_valid = core_wdata_error_valid || io_wdata_error_valid;
+  assign wdata_error = core_wdata_error_valid ? core_wdata_error : io_wdata_error;
 
   // Memory port
   kls_mem_port #(
@@ -676,11 +777,7 @@ module kls_slice #(
   assign init_done_o = init_done;
   assign core_wdata_ready_o = core_wdata_ready & init_done;
 
-  // I/O path not served yet
-  assign io_req_ready_o = '0;
-  assign io_wdata_ready_o = 1'b0;
-  assign io_rsp_valid_o = 1'b0;
-  assign io_rsp_o = '0;
+  assign io_wdata_ready_o = io_wdata_ready & init_done;
 
   // Queue the error reports of every unit
   typedef struct packed {

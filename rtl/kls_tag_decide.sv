@@ -134,6 +134,7 @@ module kls_tag_decide #(
   repl_row_t             repl_next;
   logic                  alloc_commit;
   logic                  release_commit;
+  part_t                 release_part;
   way_mask_t             line_valid;
   part_t      [Ways-1:0] line_part;
 
@@ -165,7 +166,7 @@ module kls_tag_decide #(
       .alloc_valid_i  (alloc_commit),
       .alloc_part_i   (s3_q.op.part),
       .release_valid_i(release_commit),
-      .release_part_i (victim_entry.part),
+      .release_part_i (release_part),
       .occupancy_o    (occupancy_o)
   );
 
@@ -187,6 +188,9 @@ module kls_tag_decide #(
   core_vec_t           victim_targets;
   logic                victim_held;
   logic                victim_wb;
+  logic                drop;
+  logic                io_send;
+  logic                io_redo;
 
   always_comb begin
     victim_entry = '0;
@@ -250,6 +254,9 @@ module kls_tag_decide #(
       .snoop_o            (snoop),
       .snoop_op_o         (snoop_op),
       .snoop_targets_o    (snoop_targets),
+      .drop_o             (drop),
+      .io_send_o          (io_send),
+      .io_redo_o          (io_redo),
       .alloc_o            (alloc),
       .victim_targets_o   (victim_targets),
       .victim_held_o      (victim_held),
@@ -265,15 +272,23 @@ module kls_tag_decide #(
   logic need_wb_other;
   logic need_snoop;
   logic unique_op;
+  logic io_write;
+  logic io_read;
+  logic io_memory;
+  logic io_fill;
 
   assign unique_op = s3_q.op.op == kls_pkg::ReqReadUnique || s3_q.op.op == kls_pkg::ReqCleanUnique;
+  assign io_write = s3_q.op.op == kls_pkg::ReqIoWrite;
+  assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
+  assign io_memory = lookup && io_write && !hit;
+  assign io_fill = io_send && !data_from_buffer;
   assign allocate = lookup && alloc && victim_found;
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;
   assign victim_pool = victim_valid && victim_entry.dir_mode == kls_pkg::DirPool;
   assign need_wb_evict = victim_valid && victim_wb;
-  assign need_wb_other = no_alloc && unique_op;
+  assign need_wb_other = (no_alloc && unique_op) || io_memory;
   assign need_snoop = (lookup && snoop) || victim_snoop;
 
   // Check hazards and resources
@@ -346,7 +361,8 @@ module kls_tag_decide #(
   assign touch = commit_lookup && read_op && (hit || allocate);
   assign touch_way = hit ? hit_way : victim_way;
   assign alloc_commit = commit_lookup && allocate;
-  assign release_commit = commit_lookup && victim_valid;
+  assign release_commit = (commit_lookup && victim_valid) || (commit && drop);
+  assign release_part = drop ? entry.part : victim_entry.part;
 
   // Build the new row and the S4 work
   always_comb begin
@@ -408,6 +424,12 @@ module kls_tag_decide #(
       s4_d.event_way = entry_way;
     end
 
+    // Report an I/O write that goes to memory
+    if (commit && io_memory) begin
+      s4_d.event_valid = 1'b1;
+      s4_d.event_no_alloc = 1'b1;
+    end
+
     if (touch) begin
       s4_d.row.repl = repl_next;
       s4_d.repl_we  = 1'b1;
@@ -421,7 +443,7 @@ module kls_tag_decide #(
         s4_d.da_req = 1'b1;
         s4_d.da_we  = 1'b1;
         s4_d.da_way = entry_way;
-      end else if (data_rsp) begin
+      end else if (data_rsp || io_fill) begin
         s4_d.da_req = 1'b1;
         s4_d.da_way = entry_way;
       end else if (need_wb_evict) begin
@@ -431,7 +453,7 @@ module kls_tag_decide #(
     end
 
     // Memory read and snoops
-    s4_d.mem_read = commit_lookup && alloc;
+    s4_d.mem_read = commit_lookup && (alloc || (io_read && !hit));
     s4_d.forward = s3_q.forward;
     s4_d.forward_idx = s3_q.wb_idx;
     if (commit_lookup && snoop) begin
@@ -479,6 +501,7 @@ module kls_tag_decide #(
     s4_d.entry_poison = entry.poison;
     s4_d.comp_rsp = commit && !fill && comp_rsp;
     s4_d.comp_type = comp_type;
+    s4_d.io_fill = commit && io_fill;
     s4_d.victim_wb = commit_lookup && need_wb_evict;
     s4_d.victim_wb_idx = wb_alloc_idx_i;
     s4_d.victim_poison = victim_entry.poison;
@@ -510,7 +533,7 @@ module kls_tag_decide #(
     s4_d.report.victim_wb_idx = wb_alloc_idx_i;
     s4_d.report.snoop = (lookup && snoop) || victim_snoop;
     s4_d.report.snoop_victim = victim_snoop;
-    s4_d.report.mem_read = lookup && alloc;
+    s4_d.report.mem_read = lookup && (alloc || (io_read && !hit));
     s4_d.report.fill = allocate;
     s4_d.report.compack = compack || (lookup && alloc);
     s4_d.report.miss_send = lookup && alloc;
@@ -519,6 +542,9 @@ module kls_tag_decide #(
     s4_d.report.no_alloc = no_alloc;
     s4_d.report.other_wb = need_wb_other;
     s4_d.report.other_wb_idx = wb_alloc_idx_i;
+    s4_d.report.io_send = io_send || (lookup && io_read && !hit);
+    s4_d.report.io_comp = io_memory;
+    s4_d.report.io_redo = io_redo;
 
     // Tag and map errors of this pass
     if (s3_q.valid && !s3_q.init) begin
@@ -578,7 +604,7 @@ module kls_tag_decide #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookup && snoop |-> !data_rsp && !comp_rsp && snoop_targets != '0 &&
-      !snoop_targets[s3_q.op.core])
+      (!snoop_targets[s3_q.op.core] || io_write || io_read))
   else $error("kls_tag_decide: snoop of line %h with a response or a bad target", line);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit && pool_used |-> s3_q.pool_known)

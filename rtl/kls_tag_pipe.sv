@@ -50,10 +50,14 @@ module kls_tag_pipe #(
     input  logic                                                       da_corrected_i,
     input  logic [                          kls_pkg::BeatsPerLine-1:0] da_uncorrectable_i,
 
-    // Line buffer read port
+    // Line buffer read port, and array lines for I/O reads
     output logic [kls_pkg::tracker_width(Cfg)-1:0] lb_pipe_trk_o,
     input  logic [         kls_pkg::LineWidth-1:0] lb_pipe_data_i,
     input  logic [      kls_pkg::BeatsPerLine-1:0] lb_pipe_poison_i,
+    output logic                                   lb_io_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] lb_io_trk_o,
+    output logic [         kls_pkg::LineWidth-1:0] lb_io_data_o,
+    output logic [      kls_pkg::BeatsPerLine-1:0] lb_io_poison_o,
 
     // Memory port
     output logic                                               mem_rd_valid_o,
@@ -178,6 +182,7 @@ module kls_tag_pipe #(
     poison_t             entry_poison;
     logic                comp_rsp;
     kls_pkg::core_rsp_e  comp_type;
+    logic                io_fill;
     logic                victim_wb;
     wb_idx_t             victim_wb_idx;
     poison_t             victim_poison;
@@ -424,7 +429,8 @@ module kls_tag_pipe #(
     s3_d.wb_hit = s2_q.wb_hit;
     // Mark reads that take a missed line from a writeback entry
     s3_d.forward = s2_q.wb_hit && s2_q.op.pass == kls_pkg::PassLookup &&
-        s2_q.op.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique, kls_pkg::ReqCleanUnique};
+        s2_q.op.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique, kls_pkg::ReqCleanUnique,
+                           kls_pkg::ReqIoRead};
     s3_d.wb_idx = s2_q.wb_idx;
     s3_d.pending = s2_q.pending & ~pw_done_mask;
     s3_d.wb_freed = s2_q.wb_freed || wb_freed_i;
@@ -589,6 +595,16 @@ module kls_tag_pipe #(
     event_o.dir_mode = written.dir_mode;
     event_o.dir = written.dir;
     event_o.err = kls_pkg::ErrNone;
+    if (s4_q.event_no_alloc) begin
+      event_o = '0;
+      event_o.kind = kls_pkg::EvNoAlloc;
+      event_o.opcode = s4_q.op.op;
+      event_o.req_part = s4_q.op.part;
+      event_o.tracker = s4_q.op.tracker;
+      event_o.set = s4_q.set;
+      event_o.line_addr = s4_q.op.addr;
+      event_o.line_part = s4_q.op.target_part;
+    end
   end
 
   assign event_valid_o = s4_q.valid && s4_q.commit && s4_q.event_valid;
@@ -607,6 +623,7 @@ module kls_tag_pipe #(
     s5_d.entry_poison = s4_q.entry_poison;
     s5_d.comp_rsp = s4_q.comp_rsp;
     s5_d.comp_type = s4_q.comp_type;
+    s5_d.io_fill = s4_q.io_fill;
     s5_d.victim_wb = s4_q.victim_wb;
     s5_d.victim_wb_idx = s4_q.victim_wb_idx;
     s5_d.victim_poison = s4_q.victim_poison;
@@ -668,6 +685,11 @@ module kls_tag_pipe #(
   assign rsp_txn_o = s5_q.op.txn;
   assign rsp_trk_o = s5_q.op.tracker;
 
+  assign lb_io_valid_o = s5_q.valid && s5_q.io_fill;
+  assign lb_io_trk_o = s5_q.op.tracker;
+  assign lb_io_data_o = da_rdata_i;
+  assign lb_io_poison_o = da_uncorrectable_i | s5_q.entry_poison;
+
   assign wb_fill_valid_o = s5_q.valid && s5_q.victim_wb;
   assign wb_fill_idx_o = s5_q.victim_wb_idx;
   assign wb_fill_data_o = da_rdata_i;
@@ -728,7 +750,8 @@ module kls_tag_pipe #(
   else $error("kls_tag_pipe: init and a pass in S0 together");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_o |-> event_o.line_valid && !(event_o.hit && event_o.alloc))
+      event_valid_o |-> (event_o.line_valid || event_o.opcode == kls_pkg::ReqIoWrite) &&
+      !(event_o.hit && event_o.alloc))
   else
     $error(
         "kls_tag_pipe: commit record of way %0d with no line or both hit and alloc", event_o.way

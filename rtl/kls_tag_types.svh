@@ -78,6 +78,8 @@
     logic event_written; \
     logic event_hit; \
     logic event_alloc; \
+    logic event_no_alloc; \
+    logic io_fill; \
     way_t event_way; \
     logic tag_error; \
     kls_pkg::err_e tag_error_code; \

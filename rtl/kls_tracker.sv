@@ -95,6 +95,17 @@ module kls_tracker #(
     output logic                [kls_pkg::tracker_width(Cfg)-1:0] miss_trk_o,
     input  logic                                                  miss_ready_i,
 
+    // I/O responses and write data
+    output logic [Cfg.trackers-1:0]                       io_pull_open_o,
+    output logic [Cfg.trackers-1:0]                       io_comp_open_o,
+    output logic [Cfg.trackers-1:0]                       io_send_open_o,
+    output logic [Cfg.trackers-1:0]                       io_wdata_open_o,
+    output logic [Cfg.trackers-1:0][Cfg.txn_id_width-1:0] txn_o,
+    input  logic [Cfg.trackers-1:0]                       io_pull_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_comp_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_send_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_wdata_mask_i,
+
     // Errors
     output logic          error_valid_o,
     output kls_pkg::err_e error_o,
@@ -116,6 +127,7 @@ module kls_tracker #(
     line_addr_t               addr;
     core_t                    core;
     part_t                    part;
+    part_t                    target_part;
     txn_t                     txn;
     kls_pkg::pass_e           pass;
     logic                     first;
@@ -151,6 +163,10 @@ module kls_tracker #(
     logic                     s5_wait;
     logic                     pull;
     logic                     wdata_wait;
+    logic                     io;
+    logic                     io_pull;
+    logic                     io_comp;
+    logic                     io_send;
   } entry_t;
 
   entry_t      [Trackers-1:0] trk_q;
@@ -197,7 +213,8 @@ module kls_tracker #(
       retire_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait && !trk_q[index].mem_wait &&
           !trk_q[index].snoop_wait && !trk_q[index].fill && !trk_q[index].complete && !trk_q[index].compack &&
           !trk_q[index].miss && !trk_q[index].s5_wait && !trk_q[index].pull && !trk_q[index].wdata_wait &&
-          !trk_q[index].victim_wb && !trk_q[index].other_wb;
+          !trk_q[index].victim_wb && !trk_q[index].other_wb && !trk_q[index].io_pull &&
+          !trk_q[index].io_comp && !trk_q[index].io_send;
     end
   end
 
@@ -254,6 +271,7 @@ module kls_tracker #(
           addr: trk_q[index].addr,
           core: trk_q[index].core,
           part: trk_q[index].part,
+          target_part: trk_q[index].target_part,
           txn: trk_q[index].txn,
           way: trk_q[index].way,
           hit: trk_q[index].hit,
@@ -345,7 +363,8 @@ module kls_tracker #(
 
   always_comb begin
     for (int unsigned index = 0; index < Trackers; index++) begin
-      wdata_open[index] = trk_q[index].wdata_wait && !trk_q[index].pull && active[index];
+      wdata_open[index] = trk_q[index].wdata_wait && !trk_q[index].pull && !trk_q[index].io &&
+          active[index];
       no_alloc[index] = trk_q[index].no_alloc;
       cores[index] = trk_q[index].core;
       txns[index] = trk_q[index].txn;
@@ -434,6 +453,21 @@ module kls_tracker #(
   );
 
 
+  // Offer I/O pulls, completions and lines, and take I/O beats
+  // A line leaves only after its memory read, snoop and array read are done.
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      io_pull_open_o[index] = active[index] && trk_q[index].io_pull;
+      io_comp_open_o[index] = active[index] && trk_q[index].io_comp;
+      io_send_open_o[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].io_send &&
+          !trk_q[index].mem_wait && !trk_q[index].snoop_wait && !trk_q[index].s5_wait &&
+          !trk_q[index].complete;
+      io_wdata_open_o[index] = active[index] && trk_q[index].io && trk_q[index].wdata_wait &&
+          !trk_q[index].io_pull;
+      txn_o[index] = trk_q[index].txn;
+    end
+  end
+
   // Compare the S1 line with victims and held ways
   always_comb begin
     cmp_held_o = '0;
@@ -513,8 +547,17 @@ module kls_tracker #(
       if (pull_mask[index]) begin
         entry.pull = 1'b0;
       end
-      if (wdata_mask[index]) begin
+      if (wdata_mask[index] || io_wdata_mask_i[index]) begin
         entry.wdata_wait = 1'b0;
+      end
+      if (io_pull_mask_i[index]) begin
+        entry.io_pull = 1'b0;
+      end
+      if (io_comp_mask_i[index]) begin
+        entry.io_comp = 1'b0;
+      end
+      if (io_send_mask_i[index]) begin
+        entry.io_send = 1'b0;
       end
       if (copy_mask[index]) begin
         entry.other_copy   = 1'b0;
@@ -606,6 +649,9 @@ module kls_tracker #(
                     entry.no_alloc = report.no_alloc;
                     entry.other_wb = report.other_wb;
                     entry.other_wb_idx = report.other_wb_idx;
+                    entry.other_copy = report.other_wb && entry.io;
+                    entry.io_send = report.io_send;
+                    entry.io_comp = entry.io_comp || report.io_comp;
                     entry.s5_wait = 1'b1;
                     if (report.fill) begin
                       entry.pass = kls_pkg::PassFill;
@@ -619,9 +665,18 @@ module kls_tracker #(
                   default: begin
                     entry.complete = 1'b0;
                     entry.compack  = report.compack;
+                    entry.io_send  = report.io_send;
                     entry.s5_wait  = 1'b1;
                   end
                 endcase
+                // Look up again once an I/O write has dropped the slice copy
+                if (report.io_redo) begin
+                  entry.state = kls_core_pkg::TrkReady;
+                  entry.pass = kls_pkg::PassLookup;
+                  entry.hit = 1'b0;
+                  entry.hold = 1'b0;
+                  entry.complete = 1'b0;
+                end
               end
             endcase
           end
@@ -655,9 +710,14 @@ module kls_tracker #(
         entry.addr = admit.addr;
         entry.core = admit.core;
         entry.part = admit.part;
+        entry.target_part = admit.target_part;
         entry.txn = admit.txn_id;
         entry.pass = kls_pkg::PassLookup;
         entry.first = 1'b1;
+        // Pull the data of an I/O write at once, because its sender holds no copy of the line
+        entry.io = admit.op == kls_pkg::ReqIoWrite || admit.op == kls_pkg::ReqIoRead;
+        entry.io_pull = admit.op == kls_pkg::ReqIoWrite;
+        entry.wdata_wait = admit.op == kls_pkg::ReqIoWrite;
       end
 
       trk_d[index] = entry;
@@ -679,7 +739,7 @@ module kls_tracker #(
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{mem_rd_done_error_i, admit.target_part, admit.target_core_valid,
+  assign unused_inputs = ^{mem_rd_done_error_i, admit.target_core_valid,
                            admit.target_core, admit.pool_credit, Ways};
 
 `ifndef SYNTHESIS
@@ -720,7 +780,8 @@ module kls_tracker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admit_valid_i |-> admit.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
                                          kls_pkg::ReqCleanUnique, kls_pkg::ReqWriteBack,
-                                         kls_pkg::ReqEvict})
+                                         kls_pkg::ReqEvict, kls_pkg::ReqIoWrite,
+                                         kls_pkg::ReqIoRead})
   else $error("kls_tracker: request kind %0d is not served", admit.op);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -108,6 +108,7 @@ class EventKind(enum.IntEnum):
     DELETED = 2
     ERROR = 3
     INIT_DONE = 4
+    NO_ALLOC = 5
 
 
 class Err(enum.IntEnum):

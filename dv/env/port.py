@@ -313,9 +313,8 @@ class SlicePort:
     def _sample_io(self):
         h = self.h
         check = self.env.check
-        if not self.env.features["io"] and self.env.check_io_idle:
-            check(value(h["io_req_ready"]) == 0, f"slice {self.index}: io_req_ready is high, I/O is not served")
-            check(value(h["io_rsp_valid"]) == 0, f"slice {self.index}: io_rsp_valid is high, I/O is not served")
+        if self.env.check_io_idle:
+            check(value(h["io_rsp_valid"]) == 0, f"slice {self.index}: io_rsp_valid is high with no I/O request")
 
     def _fields(self, prefix, names):
         return {name: value(self.h[prefix + name]) for name in names}
@@ -387,7 +386,7 @@ class SlicePort:
                 self.env.check(event.set == event.line_addr & 0x3FF,
                                f"slice {self.index}: EvCommit set {event.set} for line {event.line_addr:#x}")
             self.env.touched.add(event.line_addr)
-        elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED):
+        elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED, EventKind.NO_ALLOC):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
 
     # Handlers of transfers

@@ -28,9 +28,9 @@ async def smoke_read_shared(dut):
 
 
 @cocotb.test()
-async def io_port_stays_closed(dut):
-    """The I/O path is not served: io_req_ready stays low and the I/O outputs idle under core traffic."""
-    env = Env(dut, seed=2, name="io_closed")
+async def io_port_idle_under_core_traffic(dut):
+    """With no I/O request, the I/O response channel stays idle under core traffic."""
+    env = Env(dut, seed=2, name="io_idle")
     env.check_io_idle = True
     await env.bring_up()
     lines = [line_in(slice_index, 9, number) for slice_index in (0, 1) for number in range(4)]

@@ -21,8 +21,3 @@ lint_off -rule PINCONNECTEMPTY -file "*" -match "*full_o*"
 lint_off -rule PINCONNECTEMPTY -file "*" -match "*empty_o*"
 lint_off -rule PINCONNECTEMPTY -file "*" -match "*count_o*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/kls_slice.sv" -match "*error_row_o*"
-lint_off -rule PINCONNECTEMPTY -file "*rtl/kls_slice.sv" -match "*io_req_ready_o*"
-
-// The I/O request, write-data and response ports keep their final shape while the I/O path is not
-// yet served.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kls_slice.sv" -match "*io_*"
