@@ -51,9 +51,12 @@ kls_tag_pipe        the six-stage pipeline over the tag, replacement and deletio
 kls_tag_decide      the S3 decision of the tag pipeline
 kls_pool_port       sharer pool vectors and free list, read at S1 and written at S4
 kls_partition       way masks, occupancy bounds, per-partition tree pseudo-LRU, victim choice
+kls_stash           stash permission and per-set stash count of an I/O write, at S2
 kls_data_array      four single-port banks of 288 bits, SECDED per 64-bit word
-kls_line_buf        one line buffer per tracker, written by memory, pulled data, acks and
-                    writeback entries
+kls_line_buf        one line buffer per tracker, written by memory, pulled data, acks,
+                    writeback entries, I/O write beats and array lines for I/O reads
+kls_io_wdata        I/O write beats into the line buffers, beat count per tracker
+kls_io_rsp          I/O pulls, completions and read data beats
 kls_mem_port        writeback buffer, pending-write table, AXI4 master
 kls_directory       snoop issue, ack collection, CompAck intake
 kls_rsp_out         response buffer and the core data and response channels
@@ -176,6 +179,23 @@ The bypass covers the writes of the cycle in which an operation drove its read a
 
 A retirement at S5 counts for the S3 decision of the same cycle, and it clears the matches of the operations in S1 to S3 against the retired tracker. A writeback entry that frees without a memory write (an owned victim whose acks bring no dirty data) ends the write hazard of its line, as a B response does. A no-allocate response leaves from the line buffer when the memory data has arrived, without another pass.
 
+I/O path and stashing
+---------------------
+
+I/O requests share the ingress with core requests. Each ingress entry keeps one core field, which holds the requesting core of a core request and the target core of an I/O request, so the entry stays within flip-flop size. An admitted I/O request takes a tracker like any other request and links behind earlier trackers of its line, so it takes effect in admission order.
+
+An IoWrite tracker offers its IoRspPull at admission and holds its lookup until all four beats are in its line buffer. ``kls_io_wdata`` accepts a beat for a tracker that waits for I/O data and does not have that beat yet, and writes it to the line buffer through a staged per-beat port of its own, so the beats never refuse memory, pulled or ack data. A beat for any other tracker is dropped and reported as ``ErrBadWriteData`` on the write-data error source, which the core write-data check shares. Note that a bad core line and a bad I/O beat in one cycle give one report.
+
+The lookup of an IoWrite decides among three outcomes. The stash decision is prepared in S2: the tracker compare of S1 reports the ways that trackers hold for stash fills of the target partition in that set, S2 adds those of S4 and S5, and ``kls_stash`` counts the stashed lines of the target partition other than the line itself against its quota, reads the permission matrix and marks the ways that an in-place update may use. S3 only combines these flags with the hit way. A pass whose set was written by the pass one stage ahead, or whose set holds a stash fill of that pass, is retried, because the S2 count cannot have seen it.
+
+* In-place update: the entry takes the pulled line in the pass that finds no private copy, after a SnpInvalidate and a completion pass if there are holders.
+* Allocation: the victim is chosen by ``kls_partition`` for the target partition, which S2 sets as the allocating partition of an IoWrite. No memory read is made, and the fill pass writes the line from the line buffer with the stash bit, dirty and no holders.
+* Memory write: the pass takes a writeback entry outside the reserves, the tracker copies its line buffer into it as for a no-allocate CompAckData, and S4 reports an EvNoAlloc.
+
+A line found in the slice that cannot be updated in place is dropped first. The drop clears the valid bit and keeps the tag, so the commit record names the dropped line, and it returns the line's occupancy and pool entry. The tracker then looks up again and takes the line as a miss. After a stash with ``target_core_valid``, the tracker runs one more completion pass, which sends the StashHint through the snoop channel and waits for its ack, so the hint always follows the EvCommit of the stashed entry.
+
+An IoRead never allocates. A miss reads memory or a writeback entry into the tracker's line buffer. A hit copies the array line into the line buffer at S5, through a second staged port, and a line under an owner pointer is first snooped with SnpShared, whose dirty data is written to the array by the completion pass and sent from the line buffer. ``kls_io_rsp`` sends one message at a time: the four beats of a line go out on consecutive transfers, read from the line buffer, and pulls and completions take turns. A tracker retires only after its I/O messages have left.
+
 Partitions and replacement
 --------------------------
 
@@ -206,7 +226,8 @@ Budget                                 Figure
 Clock                                  320 MHz (3.125 ns), one clock, ASAP7 slow corner
 Read hit, acceptance to data           at most 14 cycles
 Pipeline issue                         one operation per cycle
-Passes per operation                   hit 1, WriteBack 2, miss 2, owned or snooped line 2
+Passes per operation                   hit 1, WriteBack 2, miss 2, owned or snooped line 2,
+                                       I/O write 1 to 5 (snoop, drop, lookup, fill, StashHint)
 Memory reads in flight                 38 at 150 cycles of latency and one line per 4 cycles
 Writeback entries, pending writes      16, 48
 =====================================  =========================================================

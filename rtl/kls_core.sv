@@ -189,6 +189,8 @@ module kls_core #(
   set_t       cmp_set;
   trk_vec_t   cmp_victim;
   way_mask_t  cmp_held;
+  part_t      cmp_part;
+  way_mask_t  cmp_stash;
   logic       retire_valid;
   trk_t       retire_trk;
   logic       report_valid;
@@ -226,6 +228,8 @@ module kls_core #(
       .cmp_set_i          (cmp_set),
       .cmp_victim_o       (cmp_victim),
       .cmp_held_o         (cmp_held),
+      .cmp_part_i         (cmp_part),
+      .cmp_stash_o        (cmp_stash),
       .report_valid_i     (report_valid),
       .report_i           (report),
       .s5_valid_i         (s5_valid),
@@ -311,6 +315,8 @@ module kls_core #(
       .trk_cmp_set_o     (cmp_set),
       .trk_cmp_victim_i  (cmp_victim),
       .trk_cmp_held_i    (cmp_held),
+      .trk_cmp_part_o    (cmp_part),
+      .trk_cmp_stash_i   (cmp_stash),
       .retire_valid_i    (retire_valid),
       .retire_trk_i      (retire_trk),
       .report_valid_o    (report_valid),

@@ -25,6 +25,7 @@
     logic hit; \
     logic ack_data; \
     logic first; \
+    logic hint; \
   } issue_t; \
   typedef struct packed { \
     trk_t tracker; \
@@ -55,6 +56,7 @@
     logic io_send; \
     logic io_comp; \
     logic io_redo; \
+    logic io_stash; \
   } report_t;
 
 `endif

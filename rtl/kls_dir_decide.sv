@@ -46,8 +46,14 @@ module kls_dir_decide #(
     output kls_pkg::snp_op_e                 snoop_op_o,
     output logic             [Cfg.cores-1:0] snoop_targets_o,
 
-    // I/O requests: drop the line, send it to the I/O channel, look up again
+    // Stash decision of an I/O write, made in the target partition
+    input logic stash_place_i,
+    input logic stash_alloc_i,
+    input logic hint_i,
+
+    // I/O requests: drop the line, stash it, send it to the I/O channel, look up again
     output logic drop_o,
+    output logic io_stash_o,
     output logic io_send_o,
     output logic io_redo_o,
 
@@ -141,12 +147,30 @@ module kls_dir_decide #(
     pool_write_vector_o = line_holders | requester;
     pool_free_o = 1'b0;
     drop_o = 1'b0;
+    io_stash_o = 1'b0;
     io_send_o = 1'b0;
     io_redo_o = 1'b0;
 
     if (op_i == kls_pkg::ReqIoWrite) begin
-      // Drop the slice copy once no private copy is left, then look up again
-      if (hit_i && (pass_i == kls_pkg::PassComplete || line_holders == '0)) begin
+      if (pass_i == kls_pkg::PassComplete && hint_i) begin
+        // Tell the target core that its stashed line is in place
+        snoop_o = 1'b1;
+        snoop_op_o = kls_pkg::SnpStashHint;
+        snoop_targets_o = core_vec_t'(1) << core_i;
+      end else if (hit_i && stash_place_i &&
+                   (pass_i == kls_pkg::PassComplete || line_holders == '0)) begin
+        // Update in place once no private copy is left
+        entry_write_o = 1'b1;
+        write_data_o = 1'b1;
+        io_stash_o = 1'b1;
+        pool_free_o = entry_pool;
+        updated.valid = 1'b1;
+        updated.dirty = 1'b1;
+        updated.stash = 1'b1;
+        updated.dir_mode = kls_pkg::DirNone;
+        updated.dir = '0;
+      end else if (hit_i && (pass_i == kls_pkg::PassComplete || line_holders == '0)) begin
+        // Drop the slice copy once no private copy is left, then look up again
         // Keep the tag, so the commit record names the dropped line
         entry_write_o = 1'b1;
         updated.valid = 1'b0;
@@ -162,6 +186,8 @@ module kls_dir_decide #(
         snoop_o = 1'b1;
         snoop_op_o = kls_pkg::SnpInvalidate;
         snoop_targets_o = line_holders;
+      end else begin
+        alloc_o = stash_alloc_i;
       end
     end else if (op_i == kls_pkg::ReqIoRead) begin
       // Keep the owner's dirty data in the slice, and leave the directory as it is
@@ -331,7 +357,18 @@ module kls_dir_decide #(
     end
   end
 
-  assign entry_o = entry_t'(updated);
+  // A core read clears the stash bit in its commit
+  tag_entry_t updated_read;
+
+  always_comb begin
+    updated_read = updated;
+    if (op_i == kls_pkg::ReqReadShared || op_i == kls_pkg::ReqReadUnique ||
+        op_i == kls_pkg::ReqCleanUnique) begin
+      updated_read.stash = 1'b0;
+    end
+  end
+
+  assign entry_o = entry_t'(updated_read);
 
   // Back-invalidate and write back the victim
   // Every way is decoded before the victim is known, so the choice only selects the results.

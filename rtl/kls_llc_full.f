@@ -7,6 +7,7 @@ rtl/kls_wdrr.sv
 rtl/kls_ingress_account.sv
 rtl/kls_ingress.sv
 rtl/kls_partition.sv
+rtl/kls_stash.sv
 rtl/kls_dir_decide.sv
 rtl/kls_pool.sv
 rtl/kls_pool_credit.sv

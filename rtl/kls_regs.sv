@@ -89,7 +89,8 @@ module kls_regs #(
     RegPoolUsed,
     RegHits,
     RegMisses,
-    RegStashes
+    RegStashes,
+    RegStashMemory
   } reg_e;
 
   typedef struct packed {
@@ -166,6 +167,7 @@ module kls_regs #(
   logic [Slices-1:0][Partitions-1:0][31:0] hits;
   logic [Slices-1:0][Partitions-1:0][31:0] misses;
   logic [Slices-1:0][Partitions-1:0][31:0] stashes;
+  logic [Slices-1:0][Partitions-1:0][31:0] stash_memory;
   rsp_count_t [Slices-1:0] maint_outstanding;
 
   // APB access
@@ -277,6 +279,7 @@ module kls_regs #(
           5'h08:   decode.kind = RegHits;
           5'h0C:   decode.kind = RegMisses;
           5'h10:   decode.kind = RegStashes;
+          5'h14:   decode.kind = RegStashMemory;
           default: decode.kind = RegNone;
         endcase
       end
@@ -364,6 +367,7 @@ module kls_regs #(
       RegHits: read_image = hits[decode.slice][decode.part];
       RegMisses: read_image = misses[decode.slice][decode.part];
       RegStashes: read_image = stashes[decode.slice][decode.part];
+      RegStashMemory: read_image = stash_memory[decode.slice][decode.part];
       default: read_image = '0;
     endcase
   end
@@ -460,6 +464,7 @@ module kls_regs #(
     logic       hits_write;
     logic       misses_write;
     logic       stashes_write;
+    logic       stash_memory_write;
     rsp_count_t outstanding_q;
     logic       rsp_push_ready;
     logic       rsp_full;
@@ -471,31 +476,34 @@ module kls_regs #(
     assign hits_write = slice_write && decode_q.kind == RegHits;
     assign misses_write = slice_write && decode_q.kind == RegMisses;
     assign stashes_write = slice_write && decode_q.kind == RegStashes;
+    assign stash_memory_write = slice_write && decode_q.kind == RegStashMemory;
 
     kls_regs_events #(
         .Cfg          (Cfg),
         .event_t      (event_t),
         .ErrCountWidth(ErrCountWidth)
     ) u_events (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .event_valid_i  (event_valid_i[slice]),
-        .event_i        (event_i[slice]),
-        .clear_log_i    (clear_log),
-        .hits_write_i   (hits_write),
-        .misses_write_i (misses_write),
-        .stashes_write_i(stashes_write),
-        .write_part_i   (decode_q.part),
-        .write_data_i   (write_image),
-        .error_o        (ev_error[slice]),
-        .err_valid_o    (err_valid[slice]),
-        .err_code_o     (err_code[slice]),
-        .err_set_o      (err_set[slice]),
-        .err_way_o      (err_way[slice]),
-        .err_count_o    (err_count[slice]),
-        .hits_o         (hits[slice]),
-        .misses_o       (misses[slice]),
-        .stashes_o      (stashes[slice])
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .event_valid_i       (event_valid_i[slice]),
+        .event_i             (event_i[slice]),
+        .clear_log_i         (clear_log),
+        .hits_write_i        (hits_write),
+        .misses_write_i      (misses_write),
+        .stashes_write_i     (stashes_write),
+        .stash_memory_write_i(stash_memory_write),
+        .write_part_i        (decode_q.part),
+        .write_data_i        (write_image),
+        .error_o             (ev_error[slice]),
+        .err_valid_o         (err_valid[slice]),
+        .err_code_o          (err_code[slice]),
+        .err_set_o           (err_set[slice]),
+        .err_way_o           (err_way[slice]),
+        .err_count_o         (err_count[slice]),
+        .hits_o              (hits[slice]),
+        .misses_o            (misses[slice]),
+        .stashes_o           (stashes[slice]),
+        .stash_memory_o      (stash_memory[slice])
     );
 
     // Count the error reports that the slice dropped

@@ -21,6 +21,7 @@ module kls_regs_events #(
     input logic                                hits_write_i,
     input logic                                misses_write_i,
     input logic                                stashes_write_i,
+    input logic                                stash_memory_write_i,
     input logic [kls_pkg::part_width(Cfg)-1:0] write_part_i,
     input logic [                        31:0] write_data_i,
 
@@ -33,7 +34,8 @@ module kls_regs_events #(
     output logic          [          ErrCountWidth-1:0]       err_count_o,
     output logic          [         Cfg.partitions-1:0][31:0] hits_o,
     output logic          [         Cfg.partitions-1:0][31:0] misses_o,
-    output logic          [         Cfg.partitions-1:0][31:0] stashes_o
+    output logic          [         Cfg.partitions-1:0][31:0] stashes_o,
+    output logic          [         Cfg.partitions-1:0][31:0] stash_memory_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -44,7 +46,8 @@ module kls_regs_events #(
   typedef enum logic [1:0] {
     CountHit,
     CountMiss,
-    CountStash
+    CountStash,
+    CountStashMemory
   } count_e;
 
   logic                                    commit;
@@ -65,10 +68,12 @@ module kls_regs_events #(
   logic          [   Partitions-1:0][31:0] hits_q;
   logic          [   Partitions-1:0][31:0] misses_q;
   logic          [   Partitions-1:0][31:0] stashes_q;
+  logic          [   Partitions-1:0][31:0] stash_memory_q;
 
   // Classify the event
   // An error can ride on any event. Hits and misses are counted for core reads in the
-  // requesting partition, and stashes in the partition that owns the stashed line.
+  // requesting partition, stashes in the partition that owns the stashed line, and I/O writes
+  // that went to memory in their target partition.
   assign commit = event_valid_i && (event_i.kind == kls_pkg::EvCommit);
   assign core_read = (event_i.opcode == kls_pkg::ReqReadShared) ||
       (event_i.opcode == kls_pkg::ReqReadUnique) ||
@@ -94,13 +99,19 @@ module kls_regs_events #(
       ev_part_q  <= event_i.req_part;
       if (commit && core_read && event_i.hit) begin
         ev_count_q <= 1'b1;
-      end else if (commit && core_read && event_i.alloc) begin
+      end else if ((commit && core_read && event_i.alloc) ||
+                   (event_valid_i && (event_i.kind == kls_pkg::EvNoAlloc) && core_read)) begin
         ev_count_q <= 1'b1;
         ev_kind_q  <= CountMiss;
       end else if (commit && (event_i.opcode == kls_pkg::ReqIoWrite) && event_i.line_valid &&
                    event_i.line_stash) begin
         ev_count_q <= 1'b1;
         ev_kind_q  <= CountStash;
+        ev_part_q  <= event_i.line_part;
+      end else if (event_valid_i && (event_i.kind == kls_pkg::EvNoAlloc) &&
+                   (event_i.opcode == kls_pkg::ReqIoWrite)) begin
+        ev_count_q <= 1'b1;
+        ev_kind_q  <= CountStashMemory;
         ev_part_q  <= event_i.line_part;
       end
     end
@@ -141,19 +152,21 @@ module kls_regs_events #(
     end
   end
 
-  // Count hits, misses and stashes
+  // Count hits, misses, stashes and stash memory writes
   // A software write to a counter wins over an event in the same cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hits_q <= '0;
       misses_q <= '0;
       stashes_q <= '0;
+      stash_memory_q <= '0;
     end else begin
       if (ev_count_q) begin
         case (ev_kind_q)
-          CountHit:  hits_q[ev_part_q] <= hits_q[ev_part_q] + 1'b1;
+          CountHit: hits_q[ev_part_q] <= hits_q[ev_part_q] + 1'b1;
           CountMiss: misses_q[ev_part_q] <= misses_q[ev_part_q] + 1'b1;
-          default:   stashes_q[ev_part_q] <= stashes_q[ev_part_q] + 1'b1;
+          CountStash: stashes_q[ev_part_q] <= stashes_q[ev_part_q] + 1'b1;
+          default: stash_memory_q[ev_part_q] <= stash_memory_q[ev_part_q] + 1'b1;
         endcase
       end
       if (hits_write_i) begin
@@ -164,6 +177,9 @@ module kls_regs_events #(
       end
       if (stashes_write_i) begin
         stashes_q[write_part_i] <= write_data_i;
+      end
+      if (stash_memory_write_i) begin
+        stash_memory_q[write_part_i] <= write_data_i;
       end
     end
   end
@@ -178,10 +194,11 @@ module kls_regs_events #(
   assign hits_o = hits_q;
   assign misses_o = misses_q;
   assign stashes_o = stashes_q;
+  assign stash_memory_o = stash_memory_q;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {hits_write_i, misses_write_i, stashes_write_i}
+      {hits_write_i, misses_write_i, stashes_write_i, stash_memory_write_i}
   ))
   else $error("kls_regs_events: more than one counter written in a cycle");
 `endif

@@ -152,7 +152,7 @@ module kls_tag_decide #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .part_cfg_i     (part_cfg_i),
-      .req_part_i     (s3_q.op.part),
+      .req_part_i     (s3_q.alloc_part),
       .line_valid_i   (line_valid),
       .line_part_i    (line_part),
       .blocked_i      (blocked),
@@ -164,11 +164,24 @@ module kls_tag_decide #(
       .touch_way_i    (touch_way),
       .repl_o         (repl_next),
       .alloc_valid_i  (alloc_commit),
-      .alloc_part_i   (s3_q.op.part),
+      .alloc_part_i   (s3_q.alloc_part),
       .release_valid_i(release_commit),
       .release_part_i (release_part),
       .occupancy_o    (occupancy_o)
   );
+
+  // Decide whether an I/O write may stash
+  // S2 counted the set's stashed lines, so S3 only combines flags. A write to the set by the pass
+  // one stage ahead, or a stash fill it holds, is not in that count, so the pass tries again.
+  logic stash_ok;
+  logic stash_place;
+  logic stash_retry;
+
+  assign stash_ok = s3_q.stash_permit && s3_q.stash_room;
+  assign stash_place = stash_ok && (entry_select & s3_q.place_ways) != '0;
+  assign stash_retry = s3_q.op.op == kls_pkg::ReqIoWrite && (lookup || complete) &&
+      s3_q.same_set_ahead && s4_q.valid &&
+      ((s4_q.write && s4_q.tag_we != '0) || (s4_q.hold.valid && s4_q.hold.stash));
 
   // Decide the directory action
   logic                data_rsp;
@@ -189,6 +202,7 @@ module kls_tag_decide #(
   logic                victim_held;
   logic                victim_wb;
   logic                drop;
+  logic                io_stash;
   logic                io_send;
   logic                io_redo;
 
@@ -254,7 +268,11 @@ module kls_tag_decide #(
       .snoop_o            (snoop),
       .snoop_op_o         (snoop_op),
       .snoop_targets_o    (snoop_targets),
+      .stash_place_i      (stash_place),
+      .stash_alloc_i      (stash_ok),
+      .hint_i             (s3_q.op.hint),
       .drop_o             (drop),
+      .io_stash_o         (io_stash),
       .io_send_o          (io_send),
       .io_redo_o          (io_redo),
       .alloc_o            (alloc),
@@ -280,7 +298,7 @@ module kls_tag_decide #(
   assign unique_op = s3_q.op.op == kls_pkg::ReqReadUnique || s3_q.op.op == kls_pkg::ReqCleanUnique;
   assign io_write = s3_q.op.op == kls_pkg::ReqIoWrite;
   assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
-  assign io_memory = lookup && io_write && !hit;
+  assign io_memory = lookup && io_write && !hit && !allocate;
   assign io_fill = io_send && !data_from_buffer;
   assign allocate = lookup && alloc && victim_found;
   assign no_alloc = lookup && alloc && !victim_found;
@@ -289,7 +307,7 @@ module kls_tag_decide #(
   assign victim_pool = victim_valid && victim_entry.dir_mode == kls_pkg::DirPool;
   assign need_wb_evict = victim_valid && victim_wb;
   assign need_wb_other = (no_alloc && unique_op) || io_memory;
-  assign need_snoop = (lookup && snoop) || victim_snoop;
+  assign need_snoop = ((lookup || complete) && snoop) || victim_snoop;
 
   // Check hazards and resources
   kls_core_pkg::outcome_e hazard_outcome;
@@ -337,8 +355,8 @@ module kls_tag_decide #(
   logic pool_retry;
 
   assign pool_retry = (pool_used && !s3_q.pool_known) ||
-      (snoop_busy_i && ((lookup && snoop) || (victim_snoop && !victim_pool)));
-  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && pool_retry) ?
+      (snoop_busy_i && (((lookup || complete) && snoop) || (victim_snoop && !victim_pool)));
+  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && (pool_retry || stash_retry)) ?
       kls_core_pkg::OutRetry : hazard_outcome;
 
   logic commit;
@@ -358,7 +376,7 @@ module kls_tag_decide #(
   assign take_o = commit && pool_draw;
 
   // Update replacement and occupancy
-  assign touch = commit_lookup && read_op && (hit || allocate);
+  assign touch = commit_lookup && ((read_op && (hit || allocate)) || (io_write && allocate));
   assign touch_way = hit ? hit_way : victim_way;
   assign alloc_commit = commit_lookup && allocate;
   assign release_commit = (commit_lookup && victim_valid) || (commit && drop);
@@ -392,10 +410,16 @@ module kls_tag_decide #(
     filled = '0;
     filled.valid = 1'b1;
     filled.poison = lb_pipe_poison_i;
-    filled.part = s3_q.op.part;
+    filled.part = s3_q.alloc_part;
     filled.tag = line_tag;
     filled.dir_mode = kls_pkg::DirOwner;
     filled.dir = dir_payload_t'(s3_q.op.core);
+    if (io_write) begin
+      filled.dirty = 1'b1;
+      filled.stash = 1'b1;
+      filled.dir_mode = kls_pkg::DirNone;
+      filled.dir = '0;
+    end
 
     way_bit = way_mask_t'(1) << entry_way;
 
@@ -453,15 +477,15 @@ module kls_tag_decide #(
     end
 
     // Memory read and snoops
-    s4_d.mem_read = commit_lookup && (alloc || (io_read && !hit));
+    s4_d.mem_read = commit_lookup && ((alloc && !io_write) || (io_read && !hit));
     s4_d.forward = s3_q.forward;
     s4_d.forward_idx = s3_q.wb_idx;
-    if (commit_lookup && snoop) begin
+    if (commit && !fill && snoop) begin
       s4_d.snoop = 1'b1;
       s4_d.snoop_op = snoop_op;
       s4_d.snoop_addr = line;
       s4_d.snoop_targets = snoop_targets;
-      s4_d.snoop_owner = entry.dir_mode == kls_pkg::DirOwner;
+      s4_d.snoop_owner = entry.dir_mode == kls_pkg::DirOwner && !s3_q.op.hint;
     end else if (commit_lookup && victim_snoop) begin
       s4_d.snoop = !victim_pool;
       s4_d.snoop_op = kls_pkg::SnpInvalidate;
@@ -514,6 +538,8 @@ module kls_tag_decide #(
     s4_d.hold.way = hit ? hit_way : victim_way;
     s4_d.hold.victim = victim_valid;
     s4_d.hold.victim_addr = {victim_entry.tag, s3_q.set};
+    s4_d.hold.stash = io_write && allocate;
+    s4_d.hold.part = s3_q.alloc_part;
 
     // Tracker report
     s4_d.report.tracker = s3_q.op.tracker;
@@ -531,20 +557,21 @@ module kls_tag_decide #(
     s4_d.report.victim_dirty = victim_entry.dirty;
     s4_d.report.victim_wb = need_wb_evict;
     s4_d.report.victim_wb_idx = wb_alloc_idx_i;
-    s4_d.report.snoop = (lookup && snoop) || victim_snoop;
+    s4_d.report.snoop = ((lookup || complete) && snoop) || victim_snoop;
     s4_d.report.snoop_victim = victim_snoop;
-    s4_d.report.mem_read = lookup && (alloc || (io_read && !hit));
+    s4_d.report.mem_read = lookup && ((alloc && !io_write) || (io_read && !hit));
     s4_d.report.fill = allocate;
-    s4_d.report.compack = compack || (lookup && alloc);
-    s4_d.report.miss_send = lookup && alloc;
+    s4_d.report.compack = compack || (lookup && alloc && !io_write);
+    s4_d.report.miss_send = lookup && alloc && !io_write;
     s4_d.report.miss_resp = (s3_q.op.op == kls_pkg::ReqReadShared) ?
         (allocate ? kls_pkg::DataExclusive : kls_pkg::DataShared) : kls_pkg::DataUnique;
-    s4_d.report.no_alloc = no_alloc;
+    s4_d.report.no_alloc = no_alloc && !io_write;
     s4_d.report.other_wb = need_wb_other;
     s4_d.report.other_wb_idx = wb_alloc_idx_i;
     s4_d.report.io_send = io_send || (lookup && io_read && !hit);
     s4_d.report.io_comp = io_memory;
     s4_d.report.io_redo = io_redo;
+    s4_d.report.io_stash = io_stash || (fill && io_write);
 
     // Tag and map errors of this pass
     if (s3_q.valid && !s3_q.init) begin

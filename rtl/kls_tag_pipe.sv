@@ -32,6 +32,8 @@ module kls_tag_pipe #(
     output logic [      kls_pkg::set_width(Cfg)-1:0] trk_cmp_set_o,
     input  logic [                 Cfg.trackers-1:0] trk_cmp_victim_i,
     input  logic [                     Cfg.ways-1:0] trk_cmp_held_i,
+    output logic [     kls_pkg::part_width(Cfg)-1:0] trk_cmp_part_o,
+    input  logic [                     Cfg.ways-1:0] trk_cmp_stash_i,
     input  logic                                     retire_valid_i,
     input  logic [  kls_pkg::tracker_width(Cfg)-1:0] retire_trk_i,
 
@@ -163,6 +165,8 @@ module kls_tag_pipe #(
     set_t      set;
     trk_vec_t  victim_match;
     way_mask_t held;
+    part_t     alloc_part;
+    way_mask_t stash_pending;
     logic      wb_hit;
     wb_idx_t   wb_idx;
     pw_vec_t   pending;
@@ -264,6 +268,7 @@ module kls_tag_pipe #(
   // S1: compare the line with trackers and the memory port
   assign trk_cmp_line_o = s1_q.op.addr;
   assign trk_cmp_set_o = s1_q.set;
+  assign trk_cmp_part_o = s2_d.alloc_part;
   assign cmp_addr_o = s1_q.op.addr;
 
   always_comb begin
@@ -274,6 +279,9 @@ module kls_tag_pipe #(
     s2_d.set = s1_q.set;
     s2_d.victim_match = trk_cmp_victim_i & ~retire_mask;
     s2_d.held = trk_cmp_held_i;
+    // Allocate an I/O write in its target partition
+    s2_d.alloc_part = (s1_q.op.op == kls_pkg::ReqIoWrite) ? s1_q.op.target_part : s1_q.op.part;
+    s2_d.stash_pending = trk_cmp_stash_i;
     s2_d.wb_hit = cmp_wb_hit_i;
     s2_d.wb_idx = cmp_wb_idx_i;
     s2_d.pending = cmp_pw_vec_i & ~pw_done_mask;
@@ -378,6 +386,59 @@ module kls_tag_pipe #(
   assign s2_w1_victim = s5_q.hold.valid && s5_q.hold.victim &&
       s5_q.hold.victim_addr == s2_q.op.addr;
 
+  // Count the stashed lines of the target partition
+  // Ways that S4, S5 or a tracker holds for a stash fill count as stashed already, so two stashes
+  // in flight never pass the quota together.
+  way_mask_t s2_stash_ways;
+  way_mask_t s2_stash_valid;
+  part_t [Ways-1:0] s2_stash_part;
+  way_mask_t s2_stash_hits;
+  logic s2_stash_permit;
+  logic s2_stash_room;
+  way_mask_t s2_place_ways;
+
+  always_comb begin
+    s2_stash_ways = s2_q.stash_pending;
+    if (s4_q.hold.valid && s4_q.hold.stash && s4_q.hold.set == s2_q.set &&
+        s4_q.hold.part == s2_q.alloc_part) begin
+      s2_stash_ways[s4_q.hold.way] = 1'b1;
+    end
+    if (s5_q.hold.valid && s5_q.hold.stash && s5_q.hold.set == s2_q.set &&
+        s5_q.hold.part == s2_q.alloc_part) begin
+      s2_stash_ways[s5_q.hold.way] = 1'b1;
+    end
+    for (int unsigned way = 0; way < Ways; way++) begin
+      s2_stash_valid[way] = s2_bypassed.tags[way].valid || s2_stash_ways[way];
+      s2_stash_part[way]  = s2_stash_ways[way] ? s2_q.alloc_part : s2_bypassed.tags[way].part;
+    end
+  end
+
+  assign s2_stash_hits = tag_hits(s2_bypassed.tags, s2_bypassed.fatal, s2_tag);
+
+  kls_stash #(
+      .Cfg       (Cfg),
+      .part_cfg_t(part_cfg_t)
+  ) u_stash (
+      .part_cfg_i   (part_cfg_i),
+      .source_part_i(s2_q.op.part),
+      .target_part_i(s2_q.alloc_part),
+      .line_valid_i (s2_stash_valid),
+      .line_stash_i (s2_stash_ways | stash_bits(s2_bypassed.tags)),
+      .line_part_i  (s2_stash_part),
+      .hits_i       (s2_stash_hits & ~s2_stash_ways),
+      .permit_o     (s2_stash_permit),
+      .room_o       (s2_stash_room),
+      .place_ways_o (s2_place_ways)
+  );
+
+  function automatic way_mask_t stash_bits(tag_entry_t [Ways-1:0] tags);
+    way_mask_t bits;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      bits[way] = tags[way].stash;
+    end
+    return bits;
+  endfunction
+
   // Find the pool pointer of the entry S3 works on
   way_mask_t  s2_entry_select;
   tag_entry_t s2_entry;
@@ -426,6 +487,10 @@ module kls_tag_pipe #(
     s3_d.later_victim = s2_s5_victim || s2_w1_victim;
     s3_d.later_owner = s2_s5_victim ? s4_q.hold.tracker : s5_q.hold.tracker;
     s3_d.held = s2_held;
+    s3_d.alloc_part = s2_q.alloc_part;
+    s3_d.stash_permit = s2_stash_permit;
+    s3_d.stash_room = s2_stash_room;
+    s3_d.place_ways = s2_place_ways & ~s2_stash_ways;
     s3_d.wb_hit = s2_q.wb_hit;
     // Mark reads that take a missed line from a writeback entry
     s3_d.forward = s2_q.wb_hit && s2_q.op.pass == kls_pkg::PassLookup &&

@@ -12,6 +12,8 @@
     way_t way; \
     logic victim; \
     line_addr_t victim_addr; \
+    logic stash; \
+    part_t part; \
   } hold_t; \
   typedef struct packed { \
     logic valid; \
@@ -22,6 +24,10 @@
     logic later_victim; \
     trk_t later_owner; \
     way_mask_t held; \
+    part_t alloc_part; \
+    logic stash_permit; \
+    logic stash_room; \
+    way_mask_t place_ways; \
     logic wb_hit; \
     logic forward; \
     wb_idx_t wb_idx; \

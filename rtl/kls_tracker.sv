@@ -31,6 +31,8 @@ module kls_tracker #(
     input  logic [      kls_pkg::set_width(Cfg)-1:0] cmp_set_i,
     output logic [                 Cfg.trackers-1:0] cmp_victim_o,
     output logic [                     Cfg.ways-1:0] cmp_held_o,
+    input  logic [     kls_pkg::part_width(Cfg)-1:0] cmp_part_i,
+    output logic [                     Cfg.ways-1:0] cmp_stash_o,
 
     // Pass results
     input logic                                           report_valid_i,
@@ -167,6 +169,9 @@ module kls_tracker #(
     logic                     io_pull;
     logic                     io_comp;
     logic                     io_send;
+    logic                     stash_fill;
+    logic                     hint_valid;
+    logic                     hint;
   } entry_t;
 
   entry_t      [Trackers-1:0] trk_q;
@@ -276,7 +281,8 @@ module kls_tracker #(
           way: trk_q[index].way,
           hit: trk_q[index].hit,
           ack_data: trk_q[index].ack_data,
-          first: trk_q[index].first
+          first: trk_q[index].first,
+          hint: trk_q[index].hint
       };
     end
   end
@@ -470,8 +476,13 @@ module kls_tracker #(
 
   // Compare the S1 line with victims and held ways
   always_comb begin
-    cmp_held_o = '0;
+    cmp_held_o  = '0;
+    cmp_stash_o = '0;
     for (int unsigned index = 0; index < Trackers; index++) begin
+      if (active[index] && trk_q[index].stash_fill && trk_q[index].target_part == cmp_part_i &&
+          trk_q[index].addr[SetWidth-1:0] == cmp_set_i) begin
+        cmp_stash_o[trk_q[index].way] = 1'b1;
+      end
       cmp_victim_o[index] = active[index] && trk_q[index].victim &&
           {trk_q[index].victim_tag, trk_q[index].addr[SetWidth-1:0]} == cmp_line_i;
       if (active[index] && trk_q[index].hold && trk_q[index].addr[SetWidth-1:0] == cmp_set_i) begin
@@ -652,6 +663,7 @@ module kls_tracker #(
                     entry.other_copy = report.other_wb && entry.io;
                     entry.io_send = report.io_send;
                     entry.io_comp = entry.io_comp || report.io_comp;
+                    entry.stash_fill = report.fill && entry.io;
                     entry.s5_wait = 1'b1;
                     if (report.fill) begin
                       entry.pass = kls_pkg::PassFill;
@@ -661,14 +673,29 @@ module kls_tracker #(
                   end
                   kls_pkg::PassFill: begin
                     entry.fill = 1'b0;
+                    entry.stash_fill = 1'b0;
                   end
                   default: begin
                     entry.complete = 1'b0;
                     entry.compack  = report.compack;
                     entry.io_send  = report.io_send;
                     entry.s5_wait  = 1'b1;
+                    if (entry.hint) begin
+                      entry.hint = 1'b0;
+                      entry.snoop_wait = report.snoop;
+                    end
                   end
                 endcase
+                // Complete a stash, and send its StashHint from one more pass
+                if (report.io_stash) begin
+                  entry.io_comp = 1'b1;
+                  entry.hit = 1'b1;
+                  if (entry.hint_valid) begin
+                    entry.hint = 1'b1;
+                    entry.complete = 1'b1;
+                    entry.pass = kls_pkg::PassComplete;
+                  end
+                end
                 // Look up again once an I/O write has dropped the slice copy
                 if (report.io_redo) begin
                   entry.state = kls_core_pkg::TrkReady;
@@ -718,6 +745,10 @@ module kls_tracker #(
         entry.io = admit.op == kls_pkg::ReqIoWrite || admit.op == kls_pkg::ReqIoRead;
         entry.io_pull = admit.op == kls_pkg::ReqIoWrite;
         entry.wdata_wait = admit.op == kls_pkg::ReqIoWrite;
+        if (admit.op == kls_pkg::ReqIoWrite) begin
+          entry.core = admit.target_core;
+          entry.hint_valid = admit.target_core_valid;
+        end
       end
 
       trk_d[index] = entry;
@@ -739,8 +770,7 @@ module kls_tracker #(
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{mem_rd_done_error_i, admit.target_core_valid,
-                           admit.target_core, admit.pool_credit, Ways};
+  assign unused_inputs = ^{mem_rd_done_error_i, admit.pool_credit, Ways};
 
 `ifndef SYNTHESIS
   // Unique pass and tail per line

@@ -84,9 +84,9 @@ class IoSender:
             self.presented = self.requests.pop(0)
             txn = self.presented
             h["io_req_txn_id"].value = txn["txn_id"]
-            h["io_req_target_core"].value = 0
-            h["io_req_target_core_valid"].value = 0
-            h["io_req_target_part"].value = txn["part"]
+            h["io_req_target_core"].value = txn.get("hint_core", 0)
+            h["io_req_target_core_valid"].value = 1 if "hint_core" in txn else 0
+            h["io_req_target_part"].value = txn.get("target", txn["part"])
             h["io_req_source_part"].value = txn["part"]
             h["io_req_addr"].value = txn["line"] << LINE_SHIFT
             h["io_req_opcode"].value = txn["opcode"]
@@ -147,15 +147,30 @@ def record_model(env):
 
     def call(name, *args, **kwargs):
         if name == "event":
-            events.append(args[1])
+            events.append(dict(args[1], cycle=env.cycle))
         return None
 
     env.model.call = call
     return events
 
 
+def record_snoops(env, slice_index=0):
+    """Record every snoop that slice sends, with its cycle."""
+    port = env.ports[slice_index]
+    snoops = []
+    forward = port._on_snoop
+
+    def on_snoop(msg):
+        snoops.append((env.cycle, msg))
+        forward(msg)
+
+    port._on_snoop = on_snoop
+    return snoops
+
+
 async def start(dut, seed, name):
     env = Env(dut, seed=seed, name=name)
+    env.features["stash"] = True
     events = record_model(env)
     env.directed()
     await env.bring_up()
@@ -261,3 +276,88 @@ async def io_bad_opcode_and_write_data(dut):
     await wait_io(env, txn)
     assert io.line_of(txn)[0] == env.initial_value(line), "IoRead after malformed input returned other data"
     await env.drain()
+
+
+def commits_of(events, line, opcode=None):
+    return [event for event in events if event["kind"] == EventKind.COMMIT and event["line_addr"] == line
+            and (opcode is None or event["opcode"] == opcode)]
+
+
+@cocotb.test()
+async def io_stash_with_hint(dut):
+    """A permitted IoWrite stashes in the target's ways, hints the target core, and a core read clears the bit."""
+    env, events, io = await start(dut, 15, "io_stash")
+    snoops = record_snoops(env)
+    rng = random.Random(15)
+    await env.regs.set_partition(1, stash_permit=0b0100)
+    await env.regs.set_partition(2, stash_quota=2)
+    line = line_in(0, 25, 0)
+    data = rng.getrandbits(1024)
+    env.log.info("IoWrite of line %#x from partition 1 into partition 2, hint to core 5", line)
+    txn = io.send(IO_WRITE, line, part=1, data=data)
+    txn["target"] = 2
+    txn["hint_core"] = 5
+    await wait_io(env, txn)
+    env.golden.store(line, data, None)
+    await env.until(lambda: any(msg.opcode == 2 for _, msg in snoops), 500, "the StashHint")
+    stashed = commits_of(events, line, 5)
+    assert stashed and stashed[-1]["line_valid"] == 1 and stashed[-1]["line_stash"] == 1 \
+        and stashed[-1]["line_part"] == 2 and stashed[-1]["line_dirty"] == 1 and stashed[-1]["dir_mode"] == 0, \
+        f"no EvCommit shows the stashed line: {stashed}"
+    hint_cycle, hint = [(cycle, msg) for cycle, msg in snoops if msg.opcode == 2][0]
+    assert hint.targets == 1 << 5 and hint.addr >> LINE_SHIFT == line, f"StashHint {hint}"
+    assert hint_cycle > stashed[-1]["cycle"], "the StashHint came before the EvCommit of the stashed entry"
+    assert not [event for event in events if event["kind"] == EventKind.NO_ALLOC], "the stash reported an EvNoAlloc"
+    read = await env.run(5, CoreOp.READ_SHARED, line)
+    assert read.data == data, "the target core read other data than the stash"
+    assert commits_of(events, line, 0)[-1]["line_stash"] == 0, "the core read left the stash bit set"
+    assert await env.regs.counter(0, 2, "stashes") == 1, "STASHES of the target does not read 1"
+    assert await env.regs.counter(0, 2, "stash_memory") == 0, "STASH_MEMORY of the target is not 0"
+    await env.drain()
+    env.raise_errors()
+
+
+@cocotb.test()
+async def io_stash_quota_and_denial(dut):
+    """Stashes stop at the quota, update in place under it, and a denied stash goes to memory."""
+    env, events, io = await start(dut, 16, "io_stash_quota")
+    rng = random.Random(16)
+    await env.regs.set_partition(1, stash_permit=0b0100)
+    await env.regs.set_partition(2, stash_quota=2)
+    lines = [line_in(0, 26, number) for number in range(4)]
+    values = {}
+
+    async def io_write(line, source):
+        data = rng.getrandbits(1024)
+        txn = io.send(IO_WRITE, line, part=source, data=data)
+        txn["target"] = 2
+        await wait_io(env, txn)
+        env.golden.store(line, data, None)
+        values[line] = data
+
+    for line in lines[:3]:
+        await io_write(line, 1)
+    stashed = [line for line in lines[:3] if commits_of(events, line, 5)
+               and commits_of(events, line, 5)[-1]["line_stash"] == 1]
+    assert stashed == lines[:2], f"stashed lines {[hex(line) for line in stashed]}, expected the first two"
+    memory = [event for event in events if event["kind"] == EventKind.NO_ALLOC]
+    assert len(memory) == 1 and memory[0]["line_addr"] == lines[2] and memory[0]["line_part"] == 2, \
+        f"the write over the quota did not go to memory: {memory}"
+
+    # Update a stashed line in place: the other stashed line keeps the set under the quota
+    before = len(commits_of(events, lines[0], 5))
+    await io_write(lines[0], 1)
+    update = commits_of(events, lines[0], 5)[before:]
+    assert len(update) == 1 and update[0]["hit"] == 1 and update[0]["alloc"] == 0 \
+        and update[0]["line_stash"] == 1, f"no in-place update: {update}"
+
+    # A source without permission writes memory and drops the stashed copy
+    await io_write(lines[1], 0)
+    assert commits_of(events, lines[1], 5)[-1]["line_valid"] == 0, "the denied write kept the slice copy"
+    assert await env.regs.counter(0, 2, "stash_memory") == 2, "STASH_MEMORY of the target does not read 2"
+    assert await env.regs.counter(0, 2, "stashes") == 3, "STASHES of the target does not read 3"
+    for line in lines[:3]:
+        read = await env.run(0, CoreOp.READ_SHARED, line)
+        assert read.data == values[line], f"a core read of line {line:#x} returned other data"
+    await env.drain()
+    env.raise_errors()

@@ -116,21 +116,22 @@ module tb_regs #(
   string                      case_name;
 
   // Register map and the values the testbench expects
-  reg_t                       map                [     $];
-  logic                [31:0] model              [int];
+  reg_t                       map                  [     $];
+  logic                [31:0] model                [int];
 
   // Counts the testbench expects
-  int unsigned                hits_expected      [Slices] [Partitions];
-  int unsigned                misses_expected    [Slices] [Partitions];
-  int unsigned                stashes_expected   [Slices] [Partitions];
+  int unsigned                hits_expected        [Slices] [Partitions];
+  int unsigned                misses_expected      [Slices] [Partitions];
+  int unsigned                stashes_expected     [Slices] [Partitions];
+  int unsigned                stash_memory_expected[Slices] [Partitions];
 
   // Slice models for maintenance commands
   bit                         slice_auto;
   bit                         slice_hold;
-  logic                [63:0] model_rsp          [Slices] [         $];
-  kls_pkg::maint_cmd_t        model_cmd          [Slices] [         $];
-  logic                [63:0] rsp_queue          [Slices] [         $];
-  longint unsigned            rsp_due            [Slices] [         $];
+  logic                [63:0] model_rsp            [Slices] [         $];
+  kls_pkg::maint_cmd_t        model_cmd            [Slices] [         $];
+  logic                [63:0] rsp_queue            [Slices] [         $];
+  longint unsigned            rsp_due              [Slices] [         $];
 
   // Report a failed check
   function automatic void check(bit condition, string message);
@@ -219,6 +220,8 @@ module tb_regs #(
             "SLICE%0d_PART%0d_MISSES", slice, part), KindRw, '0, '1);
         add(base + 16'h100 + 16'(32 * part) + 16'h10, $sformatf(
             "SLICE%0d_PART%0d_STASHES", slice, part), KindRw, '0, '1);
+        add(base + 16'h100 + 16'(32 * part) + 16'h14, $sformatf(
+            "SLICE%0d_PART%0d_STASH_MEMORY", slice, part), KindRw, '0, '1);
       end
     end
   endfunction
@@ -323,6 +326,7 @@ module tb_regs #(
         hits_expected[slice][part] = 0;
         misses_expected[slice][part] = 0;
         stashes_expected[slice][part] = 0;
+        stash_memory_expected[slice][part] = 0;
       end
     end
     model.delete();
@@ -489,12 +493,13 @@ module tb_regs #(
     event_t value;
     value = event_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
     case ($urandom_range(
-        9
+        10
     ))
       0: value.kind = kls_pkg::EvNone;
       1: value.kind = kls_pkg::EvDeleted;
       2: value.kind = kls_pkg::EvError;
       3: value.kind = kls_pkg::EvInitDone;
+      4: value.kind = kls_pkg::EvNoAlloc;
       default: value.kind = kls_pkg::EvCommit;
     endcase
     value.opcode = kls_pkg::req_op_e'(4'($urandom_range(7)));
@@ -506,11 +511,16 @@ module tb_regs #(
   // Count an event the way the register map defines
   function automatic void count_event(int slice, event_t value);
     bit read_op;
+    read_op = value.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
+                                   kls_pkg::ReqCleanUnique};
+    if (value.kind == kls_pkg::EvNoAlloc && read_op) begin
+      misses_expected[slice][value.req_part]++;
+    end else if (value.kind == kls_pkg::EvNoAlloc && value.opcode == kls_pkg::ReqIoWrite) begin
+      stash_memory_expected[slice][value.line_part]++;
+    end
     if (value.kind != kls_pkg::EvCommit) begin
       return;
     end
-    read_op = value.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
-                                   kls_pkg::ReqCleanUnique};
     if (read_op && value.hit) begin
       hits_expected[slice][value.req_part]++;
     end else if (read_op && value.alloc) begin
@@ -546,8 +556,10 @@ module tb_regs #(
         expect_read(counter_addr(slice, part, 8), hits_expected[slice][part], "HITS");
         expect_read(counter_addr(slice, part, 12), misses_expected[slice][part], "MISSES");
         expect_read(counter_addr(slice, part, 16), stashes_expected[slice][part], "STASHES");
+        expect_read(counter_addr(slice, part, 20), stash_memory_expected[slice][part],
+                    "STASH_MEMORY");
         total += hits_expected[slice][part] + misses_expected[slice][part] +
-            stashes_expected[slice][part];
+            stashes_expected[slice][part] + stash_memory_expected[slice][part];
       end
     end
     $display("tb_regs: %0d counted events over %0d slices", total, Slices);

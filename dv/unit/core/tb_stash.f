@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/kls_pkg.sv
+rtl/kls_stash.sv
+dv/unit/core/tb_stash.sv
