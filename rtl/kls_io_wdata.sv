@@ -36,46 +36,48 @@ module kls_io_wdata #(
   localparam int unsigned TrackerSlots = 1 << TrackerWidth;
   localparam int unsigned Beats = kls_pkg::BeatsPerLine;
 
-  typedef logic [Beats-1:0] beat_vec_t;
+  typedef logic [1:0] beat_index_t;
 
-  beat_vec_t [Trackers-1:0] received_q;
+  beat_index_t [Trackers-1:0] count_q;
   logic error_q;
 
   // Check the beat against the trackers that wait for one
-  // A beat for a tracker that waits for none, or a beat that tracker already has, is dropped.
+  // A beat for a tracker that waits for none is dropped. A beat goes to the place that the
+  // tracker's count gives, and is poisoned there when its own index or last bit disagrees.
   logic [TrackerSlots-1:0] open_view;
-  beat_vec_t [TrackerSlots-1:0] received_view;
+  beat_index_t [TrackerSlots-1:0] count_view;
   trk_t tracker;
-  beat_vec_t beat_bit;
+  beat_index_t place;
+  logic misplaced;
   logic accept;
   logic complete;
 
   for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_view
     if (slot < Trackers) begin : gen_used
-      assign open_view[slot] = open_i[slot];
-      assign received_view[slot] = received_q[slot];
+      assign open_view[slot]  = open_i[slot];
+      assign count_view[slot] = count_q[slot];
     end else begin : gen_padding
-      assign open_view[slot] = 1'b0;
-      assign received_view[slot] = '0;
+      assign open_view[slot]  = 1'b0;
+      assign count_view[slot] = '0;
     end
   end
 
   assign tracker = io_wdata_i.tracker;
-  assign beat_bit = beat_vec_t'(1) << io_wdata_i.beat;
-  assign accept = io_wdata_valid_i && open_view[tracker] &&
-      (received_view[tracker] & beat_bit) == '0;
-  assign complete = accept && (received_view[tracker] | beat_bit) == '1;
+  assign place = count_view[tracker];
+  assign misplaced = io_wdata_i.beat != place || io_wdata_i.last != (place == beat_index_t'(Beats - 1));
+  assign accept = io_wdata_valid_i && open_view[tracker];
+  assign complete = accept && place == beat_index_t'(Beats - 1);
 
   // Count the beats of each line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      received_q <= '0;
+      count_q <= '0;
       error_q <= 1'b0;
     end else begin
       if (accept) begin
-        received_q[tracker] <= complete ? '0 : received_q[tracker] | beat_bit;
+        count_q[tracker] <= place + 2'd1;
       end
-      error_q <= io_wdata_valid_i && !accept;
+      error_q <= io_wdata_valid_i && (!accept || misplaced);
     end
   end
 
@@ -90,14 +92,11 @@ module kls_io_wdata #(
   assign io_wdata_ready_o = 1'b1;
   assign lb_valid_o = accept;
   assign lb_trk_o = tracker;
-  assign lb_index_o = io_wdata_i.beat;
+  assign lb_index_o = place;
   assign lb_data_o = io_wdata_i.data;
-  assign lb_poison_o = io_wdata_i.poison;
+  assign lb_poison_o = io_wdata_i.poison || misplaced;
   assign error_valid_o = error_q;
   assign error_o = error_q ? kls_pkg::ErrBadWriteData : kls_pkg::ErrNone;
-
-  logic unused_last;
-  assign unused_last = io_wdata_i.last;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(io_wdata_valid_i))
@@ -109,7 +108,7 @@ module kls_io_wdata #(
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       for (int unsigned index = 0; index < Trackers; index++) begin
-        assert (open_i[index] || received_q[index] == '0)
+        assert (open_i[index] || count_q[index] == '0)
         else $error("kls_io_wdata: tracker %0d holds beats but waits for none", index);
       end
     end

@@ -423,6 +423,7 @@ module kls_tag_decide #(
 
     way_bit = way_mask_t'(1) << entry_way;
 
+    // Report alloc only for a core miss, because a stash fill is counted as a stash
     if (commit && fill) begin
       s4_d.row.tags[entry_way]  = filled;
       s4_d.row.fatal[entry_way] = 1'b0;
@@ -432,7 +433,7 @@ module kls_tag_decide #(
       s4_d.da_way = entry_way;
       s4_d.event_valid = 1'b1;
       s4_d.event_written = 1'b1;
-      s4_d.event_alloc = 1'b1;
+      s4_d.event_alloc = !io_write;
       s4_d.event_way = entry_way;
     end
 

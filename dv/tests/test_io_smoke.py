@@ -113,7 +113,7 @@ class IoSender:
         self.env.log.info("slice %d: I/O response %d for txn %d, tracker %d", self.slice, rsp, txn["txn_id"], tracker)
         if rsp == RSP_PULL:
             check(txn["opcode"] == IO_WRITE and txn["rsps"] == [RSP_PULL], f"IoRspPull out of turn for {txn['txn_id']}")
-            for beat in range(4):
+            for beat in txn.get("order", range(4)):
                 data = (txn["data"] >> (BEAT_BITS * beat)) & BEAT_MASK
                 self.beats.append((tracker, beat, data, (txn["poison"] >> beat) & 1))
         elif rsp == RSP_COMP:
@@ -302,7 +302,8 @@ async def io_stash_with_hint(dut):
     await env.until(lambda: any(msg.opcode == 2 for _, msg in snoops), 500, "the StashHint")
     stashed = commits_of(events, line, 5)
     assert stashed and stashed[-1]["line_valid"] == 1 and stashed[-1]["line_stash"] == 1 \
-        and stashed[-1]["line_part"] == 2 and stashed[-1]["line_dirty"] == 1 and stashed[-1]["dir_mode"] == 0, \
+        and stashed[-1]["line_part"] == 2 and stashed[-1]["line_dirty"] == 1 and stashed[-1]["dir_mode"] == 0 \
+        and stashed[-1]["alloc"] == 0, \
         f"no EvCommit shows the stashed line: {stashed}"
     hint_cycle, hint = [(cycle, msg) for cycle, msg in snoops if msg.opcode == 2][0]
     assert hint.targets == 1 << 5 and hint.addr >> LINE_SHIFT == line, f"StashHint {hint}"
@@ -359,5 +360,29 @@ async def io_stash_quota_and_denial(dut):
     for line in lines[:3]:
         read = await env.run(0, CoreOp.READ_SHARED, line)
         assert read.data == values[line], f"a core read of line {line:#x} returned other data"
+    await env.drain()
+    env.raise_errors()
+
+
+@cocotb.test()
+async def io_write_beats_out_of_place(dut):
+    """Beats sent out of order land at their counted place, poisoned, and are logged."""
+    env, events, io = await start(dut, 17, "io_beats_out_of_place")
+    rng = random.Random(17)
+    line = line_in(0, 27, 0)
+    data = rng.getrandbits(1024)
+    txn = io.send(IO_WRITE, line, part=3, data=data)
+    txn["order"] = [0, 2, 1, 3]
+    await wait_io(env, txn)
+    beats = [(data >> (BEAT_BITS * beat)) & BEAT_MASK for beat in range(4)]
+    written = sum(beats[beat] << (BEAT_BITS * place) for place, beat in enumerate(txn["order"]))
+    env.golden.store(line, written, None)
+    env.expected_poison[line] = 0b0110
+    errors = [event["err"] for event in events if event["err"]]
+    assert errors.count(13) == 2, f"expected two ErrBadWriteData reports, saw {errors}"
+    read = await env.run(0, CoreOp.READ_SHARED, line)
+    assert read.poison == 0b0110, f"the misplaced beats read back with poison {read.poison:#x}, not 0x6"
+    for place in (0, 3):
+        assert (read.data >> (BEAT_BITS * place)) & BEAT_MASK == beats[place], f"beat {place} changed"
     await env.drain()
     env.raise_errors()

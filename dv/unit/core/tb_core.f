@@ -4,6 +4,7 @@ rtl/kls_core_pkg.sv
 -f rtl/lib/kls_lib.f
 rtl/top/kls_llc_small_pkg.sv
 rtl/kls_partition.sv
+rtl/kls_stash.sv
 rtl/kls_dir_decide.sv
 rtl/kls_pool.sv
 rtl/kls_pool_credit.sv

@@ -40,7 +40,7 @@ Working now:
 - Per-partition tree pseudo-LRU, victim choice over the way mask with occupancy bounds.
 - Initialization sweep, APB4 registers with per-partition configuration, error log, interrupt and counters. The error reports of every unit pass through one queue per slice, which counts what it drops.
 
-Not yet built: I/O requests and stashing, line deletion and the maintenance tracker. The suspect table is built and tested as a unit (`kls_suspect`) but not yet connected (see Known issues).
+Not yet built: line deletion and the maintenance tracker. The suspect table is built and tested as a unit (`kls_suspect`) but not yet connected (see Known issues).
 
 The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models for both builds (`dv/env`, `dv/tests`), unit testbenches (`dv/unit`) run by `make test`, and a table of deliberate test bugs (`dv/mutants`) run by `make mutants` in CI.
 
@@ -86,7 +86,9 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
-- I/O requests, stashing and the permission matrix are not built, so `io_req_ready_o` stays low. The isolation target needs stashing and is not measured.
+- I/O requests and stashing are checked by the directed cases of `top_io_smoke` only, and the reference model does not follow I/O requests, so those cases replace its calls with a recorder and check against values they wrote. The isolation target is not measured.
+- A stash whose set count S2 takes while a stash fill of the same set leaves its tracker can count that line twice for one cycle, so the stash goes to memory although the set had room. A pass whose set the pass ahead wrote is retried.
+- A bad core write-data line and a bad I/O write beat in the same cycle give one `ErrBadWriteData` report.
 - Line deletion and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails. The suspect table (`kls_suspect`) passes its unit tests but is not connected to the slice.
 - The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
 - The full build misses 320 MHz before placement by 203 ps at the slow corner (`make synth` on this tree, 4.75 M cells). The five worst paths run from the tracker state through the pass picker of `kls_tracker_order` into its registered issue record, ahead of S0. The S3 decision is no longer among them. Earlier runs of this round missed by 117 ps with the pipeline change alone (worst paths from the core request port into the ingress ready bits) and by 0.4 ps with the sharer pool but before writeback forwarding and the error queue were added. The earlier figure before the pipeline change was −280 ps.
