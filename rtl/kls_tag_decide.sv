@@ -449,10 +449,18 @@ module kls_tag_decide #(
       s4_d.event_way = entry_way;
     end
 
-    // Report an I/O write that goes to memory
+    // Report a read served without allocation
+    if (commit_lookup && no_alloc && read_op) begin
+      s4_d.event_valid = 1'b1;
+      s4_d.event_no_alloc = 1'b1;
+      s4_d.event_part = s3_q.op.part;
+    end
+
+    // Report an I/O write that goes to memory, charged to its target partition
     if (commit && io_memory) begin
       s4_d.event_valid = 1'b1;
       s4_d.event_no_alloc = 1'b1;
+      s4_d.event_part = s3_q.op.target_part;
     end
 
     if (touch) begin

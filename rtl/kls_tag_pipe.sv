@@ -661,14 +661,17 @@ module kls_tag_pipe #(
     event_o.dir = written.dir;
     event_o.err = kls_pkg::ErrNone;
     if (s4_q.event_no_alloc) begin
-      event_o = '0;
       event_o.kind = kls_pkg::EvNoAlloc;
-      event_o.opcode = s4_q.op.op;
-      event_o.req_part = s4_q.op.part;
-      event_o.tracker = s4_q.op.tracker;
-      event_o.set = s4_q.set;
+      event_o.hit = 1'b0;
+      event_o.alloc = 1'b0;
+      event_o.way = '0;
+      event_o.line_valid = 1'b0;
       event_o.line_addr = s4_q.op.addr;
-      event_o.line_part = s4_q.op.target_part;
+      event_o.line_part = s4_q.event_part;
+      event_o.line_dirty = 1'b0;
+      event_o.line_stash = 1'b0;
+      event_o.dir_mode = kls_pkg::DirNone;
+      event_o.dir = '0;
     end
   end
 
@@ -815,7 +818,8 @@ module kls_tag_pipe #(
   else $error("kls_tag_pipe: init and a pass in S0 together");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_o |-> (event_o.line_valid || event_o.opcode == kls_pkg::ReqIoWrite) &&
+      event_valid_o && event_o.kind == kls_pkg::EvCommit |->
+      (event_o.line_valid || event_o.opcode == kls_pkg::ReqIoWrite) &&
       !(event_o.hit && event_o.alloc))
   else
     $error(
