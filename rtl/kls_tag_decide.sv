@@ -494,7 +494,8 @@ module kls_tag_decide #(
       s4_d.snoop_op = snoop_op;
       s4_d.snoop_addr = line;
       s4_d.snoop_targets = snoop_targets;
-      s4_d.snoop_owner = entry.dir_mode == kls_pkg::DirOwner && !s3_q.op.hint;
+      // Drop the owner's dirty data for an I/O write, whose pulled line replaces it
+      s4_d.snoop_owner = entry.dir_mode == kls_pkg::DirOwner && !io_write;
     end else if (commit_lookup && victim_snoop) begin
       s4_d.snoop = !victim_pool;
       s4_d.snoop_op = kls_pkg::SnpInvalidate;

@@ -1,7 +1,8 @@
 """Directed I/O requests on the small build
 
-The reference model does not follow I/O requests, so these cases replace its calls with a recorder
-and check the I/O responses, the memory and the core reads against values the test wrote.
+These cases drive the I/O pins with a sender of their own and replace the reference model's calls with
+a recorder of the event port. They check the I/O responses, the memory and the core reads against
+values the test wrote.
 """
 
 import random
@@ -168,9 +169,21 @@ def record_snoops(env, slice_index=0):
     return snoops
 
 
+def quiet_io_channels(env):
+    """Keep the testbench's own I/O channel model, where there is one, off the I/O pins."""
+    channels = getattr(env, "io", None)
+    if channels is None:
+        return
+    channels.sample = lambda in_reset: None
+    channels.drive = lambda in_reset: None
+    channels.choosing = lambda: False
+    channels.busy = lambda: False
+
+
 async def start(dut, seed, name):
     env = Env(dut, seed=seed, name=name)
     env.features["stash"] = True
+    quiet_io_channels(env)
     events = record_model(env)
     env.directed()
     await env.bring_up()
@@ -236,13 +249,14 @@ async def io_read_of_modified_line(dut):
 
 @cocotb.test()
 async def io_write_over_held_line(dut):
-    """An IoWrite of a line a core holds invalidates it, drops the slice copy and writes memory."""
+    """An IoWrite of a line a core holds modified invalidates it, drops its data and the slice copy, and writes memory."""
     env, events, io = await start(dut, 13, "io_write_held")
     rng = random.Random(13)
     line = line_in(0, 23, 0)
     env.prefill([line])
-    await env.run(0, CoreOp.READ_SHARED, line)
+    await env.run(0, CoreOp.READ_UNIQUE, line)
     await env.cycles(50)
+    assert env.golden.value(line) != env.initial_value(line), "core 0 did not modify the line"
     data = rng.getrandbits(1024)
     poison = 0b0100
     env.log.info("IoWrite of line %#x held by core 0, beat 2 poisoned", line)
