@@ -57,6 +57,7 @@ module kls_ingress_account #(
   part_vec_t                                    nonempty_q;
   part_vec_t                                    core_ready_q;
   part_vec_t                                    io_ready_q;
+  logic                                         io_turn_q;
 
   // Registered configuration
   count_t     [Partitions-1:0]                  reserved_entries_q;
@@ -138,9 +139,10 @@ module kls_ingress_account #(
       count_t'(io_to_shared) - count_t'(pop_shared != '0);
 
   // Open the ports of each partition
-  // Both channels can deliver in the cycle after a ready bit is seen. The core port opens when
-  // one more request fits and the I/O port only when two do, so the pair always fits. Entries
-  // given back this cycle count from the next one.
+  // Both channels can deliver in the cycle after a ready bit is seen. Both ports open when two
+  // requests fit. When only one fits, the core port and the I/O port open in alternate cycles, so
+  // the single arrival always fits and cores that keep the entries full cannot shut out I/O.
+  // Entries given back this cycle count from the next one.
   //
   // A partition may take a shared entry only while it holds fewer shared entries than remain
   // free. Without this threshold the partitions served least often fill the shared entries under
@@ -152,6 +154,8 @@ module kls_ingress_account #(
     count_t shared_room;
     count_t usable_room;
     logic   open_ports;
+    logic   one_fits;
+    logic   two_fit;
     open_ports = enable_i && init_done_i;
     shared_room = (entry_shared_size_q > entry_shared_total_d) ?
         entry_shared_size_q - entry_shared_total_d : '0;
@@ -161,11 +165,13 @@ module kls_ingress_account #(
       reserved_room = (reserved_entries_q[part] > entry_reserved_d[part]) ?
           reserved_entries_q[part] - entry_reserved_d[part] : '0;
       usable_room = (shared_room > entry_shared_d[part]) ? shared_room - entry_shared_d[part] : '0;
-      core_ready_d[part] = open_ports && (free_after_i != '0) && (cap_room != '0) &&
+      one_fits = open_ports && (free_after_i != '0) && (cap_room != '0) &&
           ((reserved_room != '0) || (usable_room != '0));
-      io_ready_d[part] = open_ports && (free_after_i >= count_t'(2)) &&
+      two_fit = open_ports && (free_after_i >= count_t'(2)) &&
           (cap_room >= count_t'(2)) && ((reserved_room >= count_t'(2)) ||
           (usable_room >= count_t'(2)) || ((reserved_room != '0) && (usable_room != '0)));
+      core_ready_d[part] = two_fit || (one_fits && !io_turn_q);
+      io_ready_d[part] = two_fit || (one_fits && io_turn_q);
     end
   end
 
@@ -263,6 +269,7 @@ module kls_ingress_account #(
       nonempty_q <= '0;
       core_ready_q <= '0;
       io_ready_q <= '0;
+      io_turn_q <= 1'b0;
       tracker_reserved_q <= '0;
       tracker_shared_q <= '0;
       tracker_shared_total_q <= '0;
@@ -281,6 +288,7 @@ module kls_ingress_account #(
       end
       core_ready_q <= core_ready_d;
       io_ready_q <= io_ready_d;
+      io_turn_q <= !io_turn_q;
       tracker_reserved_q <= tracker_reserved_d;
       tracker_shared_q <= tracker_shared_d;
       tracker_shared_total_q <= tracker_shared_total_d;

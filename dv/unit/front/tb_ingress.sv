@@ -142,6 +142,8 @@ module tb_ingress #(
   int unsigned     starved              [     Partitions];
   bit              guarantee_check;
   bit              bad_last_cycle;
+  part_vec_t       core_only_last;
+  part_vec_t       io_only_last;
   int unsigned     bad_cycles;
   int unsigned     error_pulses;
   logic            ports_open;
@@ -245,6 +247,8 @@ module tb_ingress #(
       tracker_busy[tracker] = 1'b0;
     end
     bad_last_cycle = 1'b0;
+    core_only_last = '0;
+    io_only_last = '0;
     bad_cycles = 0;
     error_pulses = 0;
   endfunction
@@ -436,7 +440,13 @@ module tb_ingress #(
     check(!admit_valid || free_valid, "admission without a free tracker");
     check(ports_open || (core_req_ready == '0 && io_req_ready == '0),
           "ready while the ports are closed");
-    check((io_req_ready & ~core_req_ready) == '0, "I/O port open where the core port is not");
+    // A partition with room for one request opens its two ports in turn
+    check((core_req_ready & ~io_req_ready & core_only_last) == '0,
+          "core port alone open in two cycles in a row");
+    check((io_req_ready & ~core_req_ready & io_only_last) == '0,
+          "I/O port alone open in two cycles in a row");
+    core_only_last = core_req_ready & ~io_req_ready;
+    io_only_last   = io_req_ready & ~core_req_ready;
     check(error_valid == bad_last_cycle, $sformatf(
           "error pulse %b, expected %b", error_valid, bad_last_cycle));
     if (error_valid) begin
@@ -662,7 +672,8 @@ module tb_ingress #(
     run(3);
     check(accepted.sum() == fill + 1, $sformatf(
           "%0d requests taken, expected %0d", accepted.sum(), fill + 1));
-    check(core_req_ready[0] && io_req_ready[0] == pair, $sformatf(
+    check(pair ? (core_req_ready[0] && io_req_ready[0]) : (core_req_ready[0] != io_req_ready[0]),
+          $sformatf(
           "with %0d entries used the ports show core %b and I/O %b",
           fill,
           core_req_ready[0],
@@ -713,7 +724,8 @@ module tb_ingress #(
     run(3);
     check(accepted.sum() == Entries, $sformatf(
           "%0d requests taken, expected %0d", accepted.sum(), Entries));
-    check(io_req_ready == '0, "I/O port open with one entry left");
+    check((io_req_ready & core_req_ready) == '0,
+          "both ports of a partition open with one entry left");
     count_before = accepted.sum();
     core_flood = part_vec_t'(3);
     io_flood = part_vec_t'(3);
