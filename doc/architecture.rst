@@ -182,9 +182,9 @@ A retirement at S5 counts for the S3 decision of the same cycle, and it clears t
 I/O path and stashing
 ---------------------
 
-I/O requests share the ingress with core requests. Each ingress entry keeps one core field, which holds the requesting core of a core request and the target core of an I/O request, so the entry stays within flip-flop size. An admitted I/O request takes a tracker like any other request and links behind earlier trackers of its line, so it takes effect in admission order.
+I/O requests share the ingress with core requests. Each ingress entry keeps one core field, which holds the requesting core of a core request and the target core of an I/O request, so the entry stays within flip-flop size. A partition's I/O port opens with its core port when two requests fit. When only one fits, one bit that flips every cycle opens either the core ports or the I/O ports, so a single arrival always fits and I/O is not shut out by cores that keep a partition's entries full. An admitted I/O request takes a tracker like any other request and links behind earlier trackers of its line, so it takes effect in admission order.
 
-An IoWrite tracker offers its IoRspPull at admission and holds its lookup until all four beats are in its line buffer. ``kls_io_wdata`` accepts a beat for a tracker that waits for I/O data and does not have that beat yet, and writes it to the line buffer through a staged per-beat port of its own, so the beats never refuse memory, pulled or ack data. A beat for any other tracker is dropped and reported as ``ErrBadWriteData`` on the write-data error source, which the core write-data check shares. Note that a bad core line and a bad I/O beat in one cycle give one report.
+An IoWrite tracker offers its IoRspPull at admission and holds its lookup until all four beats are in its line buffer. ``kls_io_wdata`` keeps a two-bit beat count per tracker and writes each beat of a waiting tracker at the place that the count gives, through a staged per-beat port of its own, so the beats never refuse memory, pulled or ack data. A beat whose index or last bit disagrees with the count is written poisoned, and a beat for any other tracker is dropped. Both are reported as ``ErrBadWriteData`` on the write-data error source, which the core write-data check shares. Note that a bad core line and a bad I/O beat in one cycle give one report.
 
 The lookup of an IoWrite decides among three outcomes. The stash decision is prepared in S2: the tracker compare of S1 reports the ways that trackers hold for stash fills of the target partition in that set, S2 adds those of S4 and S5, and ``kls_stash`` counts the stashed lines of the target partition other than the line itself against its quota, reads the permission matrix and marks the ways that an in-place update may use. S3 only combines these flags with the hit way. A pass whose set was written by the pass one stage ahead, or whose set holds a stash fill of that pass, is retried, because the S2 count cannot have seen it.
 
