@@ -176,8 +176,8 @@ The fixes above, and the ingress changes made while the fairness target was meas
    * - C6
      - A partition whose reads are all served no_alloc can hold every writeback entry outside the eviction reserve, so other partitions' no_alloc writes wait.
      - starvation
-     - Not fixed yet. Listed as a known issue. Evictions keep their reserve, so dirty misses are not affected.
-     - none yet
+     - The no-allocate unique reads of one partition hold at most four writeback entries of a slice, and those of all partitions at most seven. A further one sleeps until such an entry frees, with no message at the ports.
+     - ``test_review2.noalloc_unique_bound`` (``top_review2_wb_bound``), unit test ``core_wb_bound``, assertion in ``kls_wb_bound``
    * - C7
      - Reads served no_alloc are counted neither as hits nor as misses, so the hit rate reads too high under load.
      - wrong counts
@@ -237,7 +237,7 @@ The sharer pool changed the directory, the admission path and the tag pipeline, 
      - An Evict frees the last pool entry of a partition at S3. A ReadShared admitted in the next cycle gets no credit, although the specification counted the freed entry from the cycle after the commit.
      - specification gap
      - The specification counts freed entries and returned credits from the second cycle after the commit, which keeps the credit arithmetic off S3.
-     - interface specification, Directory; no test yet checks the cycle
+     - interface specification, Directory; the ``credit timing`` phase of the pool unit testbench (``dir_pool``, ``dir_pool_full``), for a freed entry and a returned credit at the quota and at a full pool
    * - P2
      - Software lowers a partition's pool quota to 0. A ReadShared admitted one or two cycles later still gets a credit and takes an entry, so the partition holds one entry more than its new quota.
      - quota violation (transient)

@@ -125,6 +125,7 @@ module tb_core;
   wb_idx_t wb_commit_idx;
   logic wb_commit_write;
   logic wb_freed;
+  logic [WbEntries-1:0] wb_free;
   line_addr_t cmp_addr;
   logic cmp_wb_hit;
   wb_idx_t cmp_wb_idx;
@@ -275,6 +276,7 @@ module tb_core;
       .wb_commit_idx_o    (wb_commit_idx),
       .wb_commit_write_o  (wb_commit_write),
       .wb_freed_i         (wb_freed),
+      .wb_free_i          (wb_free),
       .cmp_addr_o         (cmp_addr),
       .cmp_wb_hit_i       (cmp_wb_hit),
       .cmp_wb_idx_i       (cmp_wb_idx),
@@ -616,6 +618,7 @@ module tb_core;
   tag_entry_t event_tags[int unsigned];
   bit looked_up[Trackers];
   int unsigned events_seen;
+  int unsigned no_alloc_events;
   int unsigned hits_seen;
   int unsigned allocs_seen;
   int unsigned no_allocs_seen;
@@ -876,6 +879,24 @@ module tb_core;
     line_addr_t  old_line;
     bit          found;
     row = record.set * Ways + record.way;
+
+    // Check a read served without allocation, which changes no tag entry
+    if (record.kind == kls_pkg::EvNoAlloc) begin
+      tracker_info_t owner;
+      bit known;
+      bit read;
+      owner = trackers[record.tracker];
+      known = owner.busy && owner.op == record.opcode && owner.addr == record.line_addr;
+      read = record.opcode inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
+                                   kls_pkg::ReqCleanUnique};
+      no_alloc_events++;
+      check(known, $sformatf("no-allocate record of tracker %0d has no request", record.tracker));
+      check(read, "no-allocate record of a non-read");
+      check(record.set == set_t'(record.line_addr), "no-allocate record names another set");
+      check(record.line_part == record.req_part, "no-allocate record charges another partition");
+      return;
+    end
+
     events_seen++;
     check(record.kind == kls_pkg::EvCommit, "event of unexpected kind");
     if (record.hit) begin
@@ -1724,6 +1745,9 @@ module tb_core;
     pw_done_valid = pw_done_queue.size() > 0;
     pw_done_idx = (pw_done_queue.size() > 0) ? pw_idx_t'(pw_done_queue[0]) : '0;
     wb_freed = wb_freed_next;
+    for (int unsigned index = 0; index < WbEntries; index++) begin
+      wb_free[index] = !wb_entries[index].busy;
+    end
 
     // Directory
     snp_avail = !block_snoop &&
@@ -1832,6 +1856,7 @@ module tb_core;
     hits_seen = 0;
     allocs_seen = 0;
     no_allocs_seen = 0;
+    no_alloc_events = 0;
     data_responses = 0;
     comp_seen = 0;
     snoops_sent = 0;
@@ -1931,6 +1956,10 @@ module tb_core;
     for (int unsigned part = 0; part < Partitions; part++) begin
       lines[part] = 0;
     end
+
+    // Every no-allocate answer has its record
+    check(no_alloc_events == no_allocs_seen, $sformatf(
+          "%0d no-allocate records for %0d no-allocate answers", no_alloc_events, no_allocs_seen));
 
     // Occupancy matches the valid lines
     foreach (event_tags[row]) begin
@@ -3002,6 +3031,7 @@ module tb_core;
     line_addr_t lines[Ways];
     int unsigned events_before;
     int unsigned no_alloc_before;
+    int unsigned no_alloc_events_before;
     start_test("writeback_order");
 
     // Send a WriteBack behind the same core's ReadUnique that waits for its CompAck
@@ -3057,13 +3087,15 @@ module tb_core;
     while (wb_pulled.size() < Ways) begin
       @(posedge clk);
     end
-    events_before   = events_seen;
+    events_before = events_seen;
     no_alloc_before = no_allocs_seen;
+    no_alloc_events_before = no_alloc_events;
     send_request(5, kls_pkg::ReqReadShared, line_in_set(902, 20), 0);
     wait_answer(5, line_in_set(902, 20), 5_000);
     check(no_allocs_seen == no_alloc_before + 1,
           "miss in a set of WriteBacks waiting for their data was allocated");
     check(events_seen == events_before, "no-allocate read reported a tag commit");
+    check(no_alloc_events == no_alloc_events_before + 1, "no-allocate read reported no EvNoAlloc");
     hold_wdata = 1'b0;
     wait_idle(20_000);
     foreach (lines[way]) begin

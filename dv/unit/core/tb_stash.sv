@@ -1,5 +1,6 @@
 // Stash unit testbench
 `include "kls_types.svh"
+`include "kls_unit.svh"
 
 module tb_stash;
 
@@ -41,38 +42,8 @@ module tb_stash;
   );
 
   // Check bookkeeping
-  int unsigned errors = 0;
-  int unsigned cases_passed = 0;
-  int unsigned cases_failed = 0;
-  int unsigned case_errors;
-  int unsigned checks = 0;
-  string       case_name;
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (errors <= 20) begin
-        $display("tb_stash: ERROR in %s: %s", case_name, message);
-      end
-    end
-  endfunction
-
-  task automatic begin_case(string name);
-    case_name   = name;
-    case_errors = errors;
-    $display("tb_stash: case %s", name);
-  endtask
-
-  task automatic end_case();
-    if (errors == case_errors) begin
-      cases_passed++;
-      $display("tb_stash: case %s passed", case_name);
-    end else begin
-      cases_failed++;
-      $display("tb_stash: case %s FAILED", case_name);
-    end
-  endtask
+  int unsigned compared = 0;
+  `KLS_UNIT_CASES("tb_stash", 20, compared)
 
   // Expected results, worked out line by line from the stash rules
   // The permission matrix row of the source names the targets. The count takes every valid line
@@ -102,6 +73,7 @@ module tb_stash;
     expected_room   = stashed < int'(part_cfg[target_part].stash_quota);
 
     #1;
+    compared++;
     check(permit === expected_permit, $sformatf(
           "%s: permit %b, expected %b (source %0d, target %0d)",
           what,
@@ -264,13 +236,12 @@ module tb_stash;
     case_other_lines_not_counted();
     case_place_ways();
     case_random();
-    $display("tb_stash: %0d checks, %0d passed, %0d failed", checks, cases_passed, cases_failed);
-    if (cases_failed == 0 && checks > 0) begin
-      $display("tb_stash: PASS");
-    end else begin
-      $error("tb_stash: FAIL");
+    $display("tb_stash: %0d results compared", compared);
+    if (compared == 0) begin
+      $display("tb_stash: no result was compared");
+      cases_failed++;
     end
-    $finish;
+    `KLS_UNIT_VERDICT("tb_stash")
   end
 
 endmodule
