@@ -383,7 +383,8 @@ module kls_tag_decide #(
   assign rsp_reserve_o = commit && !fill && comp_rsp;
   assign wb_alloc_valid_o = commit_lookup && (need_wb_evict || need_wb_other);
   assign wb_alloc_evict_o = need_wb_evict;
-  assign bound_take_o = commit_lookup && need_wb_other;
+  // Only no-allocate unique reads count against the bound, because I/O memory writes use the rest
+  assign bound_take_o = commit_lookup && need_wb_other && !io_memory;
   assign wb_alloc_addr_o = need_wb_evict ? {victim_entry.tag, s3_q.set} : line;
   assign take_o = commit && pool_draw;
 
