@@ -1,0 +1,5 @@
++incdir+rtl
++incdir+dv/unit/lib
+rtl/kls_pkg.sv
+rtl/kls_io_rsp.sv
+dv/unit/chan/tb_io_rsp.sv

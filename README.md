@@ -90,7 +90,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A stash whose set count S2 takes while a stash fill of the same set leaves its tracker can count that line twice for one cycle, so the stash goes to memory although the set had room. A pass whose set the pass ahead wrote is retried.
 - A bad core write-data line and a bad I/O write beat in the same cycle give one `ErrBadWriteData` report.
 - The I/O response unit sends one message at a time and picks the lowest-numbered tracker of a kind, so under a steady flood of I/O reads a high-numbered tracker can wait long for its beats.
-- `kls_io_rsp` has no unit testbench (`kls_io_wdata` has `chan_io_wdata`), and the line-buffer unit testbench ties off the two I/O write ports.
+- The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
 - Line deletion and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails. The suspect table (`kls_suspect`) passes its unit tests but is not connected to the slice.
 - The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
 - The full build misses 320 MHz before placement by 203 ps at the slow corner (`make synth` on this tree, 4.75 M cells). The five worst paths run from the tracker state through the pass picker of `kls_tracker_order` into its registered issue record, ahead of S0. The S3 decision is no longer among them. Earlier runs of this round missed by 117 ps with the pipeline change alone (worst paths from the core request port into the ingress ready bits) and by 0.4 ps with the sharer pool but before writeback forwarding and the error queue were added. The earlier figure before the pipeline change was −280 ps.
