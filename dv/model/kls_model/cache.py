@@ -4,34 +4,15 @@ from collections import Counter
 from dataclasses import dataclass, field
 
 from .build import (BEATS_PER_LINE, Ack, CoreOp, CoreRsp, DataResp, DirMode, Err, EventKind,
-                    SnpOp, build_by_name, line_from_beats, line_of)
+                    ReqOp, SnpOp, build_by_name, line_from_beats, line_of)
+from .checks import StimulusError, Violation
+from .checks import checked as _checked
 from .golden import GoldenMemory, same_line
+from .io import IoRules
 from .payload import decode, fields
 
 READS = (CoreOp.READ_SHARED, CoreOp.READ_UNIQUE, CoreOp.CLEAN_UNIQUE)
 TRACKED_ERRORS = (Err.AXI_WRITE, Err.BAD_OPCODE, Err.BAD_ACK, Err.BAD_WRITE_DATA)
-
-
-class Violation(Exception):
-    """A message or event that the specification does not allow."""
-
-    def __init__(self, check, slice_index, line, text, cycle=None):
-        self.check = check
-        self.slice = slice_index
-        self.line = line
-        self.text = text
-        self.cycle = cycle
-        where = f"slice {slice_index}" if slice_index is not None else "cache"
-        if line is not None:
-            where += f" line {line:#x}"
-        if cycle is not None:
-            where += f" cycle {cycle}"
-        self.others = []
-        super().__init__(f"[{check}] {where}: {text}")
-
-
-class StimulusError(Exception):
-    """The testbench reported something the model cannot follow (a testbench bug)."""
 
 
 @dataclass(frozen=True)
@@ -215,6 +196,7 @@ class SliceState:
         self.write_lines = {}
         self.write_data = []
         self.pool = {}
+        self.freed = {}
         self.misses = [0] * build.partitions
 
     def entry(self, set_index, way):
@@ -248,25 +230,7 @@ class SliceState:
         return sum(1 for held in self.pool.values() if held.part == part)
 
 
-def _checked(method):
-    def wrapper(self, *args, **kwargs):
-        self._found = []
-        self.now += 1
-        result = method(self, *args, **kwargs)
-        found, self._found = self._found, []
-        if found and self.raise_on_violation:
-            first = found[0]
-            first.others = found[1:]
-            if first.others:
-                first.args = (str(first) + "".join(f"; also {item}" for item in first.others),)
-            raise first
-        return result
-    wrapper.__doc__ = method.__doc__
-    wrapper.__name__ = method.__name__
-    return wrapper
-
-
-class CacheModel:
+class CacheModel(IoRules):
     """Reference model of every slice of one build, fed with observed transfers.
 
     Call one method per transfer or event, in the order they happen. Within one
@@ -289,6 +253,7 @@ class CacheModel:
         default = PartConfig((1 << self.build.ways) - 1, 0, self.build.sets * self.build.ways)
         self.part_cfgs = [[default] for _ in range(self.build.partitions)]
         self.injected = Counter()
+        self._io_config_reset()
         self._reset_state()
 
     def _reset_state(self):
@@ -299,6 +264,7 @@ class CacheModel:
         self.seen_errors = Counter()
         self.axi_read_error_bursts = 0
         self.axi_read_error_beats = 0
+        self._io_reset()
 
     # Violation reporting
 
@@ -352,6 +318,7 @@ class CacheModel:
         """Drop superseded partition settings once no operation can still use them."""
         for part in range(self.build.partitions):
             del self.part_cfgs[part][1:]
+        self._io_settle()
 
     def add_deleted(self, slice_index, set_index, way):
         """Mark a tag entry deleted (the cache confirmed the deletion)."""
@@ -373,6 +340,7 @@ class CacheModel:
         self._reset_state()
         default = PartConfig((1 << self.build.ways) - 1, 0, self.build.sets * self.build.ways)
         self.part_cfgs = [[default] for _ in range(self.build.partitions)]
+        self._io_config_reset()
 
     # Queries
 
@@ -475,6 +443,7 @@ class CacheModel:
                         f"tracker changed from {request.tracker} to {tracker} within a request")
             return
         self._tracker_reused(slice_index, tracker)
+        self._io_tracker_reused(slice_index, tracker)
         other = state.bound.get(tracker)
         self._check("protocol", other is None, slice_index, request.line,
                     f"tracker {tracker} answers core {request.core} while it still holds "
@@ -673,6 +642,7 @@ class CacheModel:
         request.answered = True
         request.no_alloc = no_alloc
         request.resp = data["resp"]
+        self._io_core_read(slice_index, request)
 
     def _check_not_snooped(self, slice_index, request):
         state = self.slices[slice_index]
@@ -895,6 +865,8 @@ class CacheModel:
         kind = Ack(ack["ack"])
         core = ack["core"]
         # Match a snoop ack to its snoop
+        if kind in (Ack.ACK_NO_DATA, Ack.ACK_DATA) and self._io_hint_ack(slice_index, ack):
+            return
         if kind in (Ack.ACK_NO_DATA, Ack.ACK_DATA):
             snoop = state.open_snoops.get(ack["id"])
             if snoop is None or core not in snoop.targets or core in snoop.acked:
@@ -945,6 +917,9 @@ class CacheModel:
         if self.slice_of is not None:
             self._check("payload", self.slice_of(line) == slice_index, slice_index, line,
                         "snoop on a slice that does not own the line")
+        if snp["opcode"] == SnpOp.STASH_HINT:
+            self._io_hint(slice_index, snp, line, targets)
+            return
         self._tracker_reused(slice_index, snp["snoop_id"])
         self._settle_writes(slice_index, line)
         # Check the targets against every core the line may still have
@@ -1006,6 +981,7 @@ class CacheModel:
             self._commit(slice_index, event)
         elif kind == EventKind.NO_ALLOC:
             self._no_alloc_event(slice_index, event)
+            self._io_no_alloc(slice_index, event)
         elif kind == EventKind.DELETED:
             place = (event["set"], event["way"])
             state.deleted.add(place)
@@ -1117,16 +1093,20 @@ class CacheModel:
         # Check an allocation against the partition rules
         placed = new.valid and (not old.valid or old.line != new.line)
         if placed:
-            self._check("payload", event["alloc"] == 1 and event["hit"] == 0, slice_index, line,
+            # A stash is placed by a fill pass, which reports alloc clear
+            alloc = int(event["opcode"] != ReqOp.IO_WRITE)
+            self._check("payload", event["alloc"] == alloc and event["hit"] == 0, slice_index, line,
                         f"new line in way {way} reported with alloc {event['alloc']} "
                         f"hit {event['hit']}")
-            part = event["req_part"]
+            part = self._io_alloc_part(slice_index, event)
             self._check("occupancy", new.part == part, slice_index, line,
                         f"line allocated for partition {part} is marked partition {new.part}")
             reason = self._alloc_reason(slice_index, set_index, way, part, old, new.line)
             self._check("occupancy", reason is None, slice_index, line, reason or "")
         if old.valid and (not new.valid or old.line != new.line):
             self._remove(slice_index, place, old, tracker)
+        if old.valid and not new.valid:
+            state.freed[place] = self.now
         # Remember the state a tracker found, then update the shadow
         if new.valid:
             record_key = (tracker, new.line)
@@ -1156,6 +1136,7 @@ class CacheModel:
             self._bind(slice_index, evict, tracker)
             self._take_effect(slice_index, evict)
             self._settle(slice_index, evict)
+        self._io_commit(slice_index, event, old, new)
         self._update_no_way(slice_index)
 
     def _settle_before_commit(self, slice_index, event, old, new):
@@ -1227,7 +1208,9 @@ class CacheModel:
         if old_pool:
             held = state.pool.get(old.payload)
             if held is not None and held.line == old.line:
-                if same and new.mode == DirMode.NONE:
+                if same and new.mode == DirMode.NONE and opcode == ReqOp.IO_WRITE:
+                    pass
+                elif same and new.mode == DirMode.NONE:
                     remaining = set(held.cores) - state.leaving(line)
                     self._check("outcome", opcode in (CoreOp.EVICT, CoreOp.WRITE_BACK)
                                 and not held.bad and not remaining, slice_index, line,
@@ -1295,6 +1278,9 @@ class CacheModel:
         misses = self._misses_in_flight(slice_index, line)
         fills = [miss for miss in misses if self.build.set_of(miss.line) == set_index]
         growth = sum(1 for miss in misses if miss.part == part)
+        since = min([request.arrived for request in state.requests.values() if request.line == line]
+                    + [request.arrived for request in self.open_io(slice_index) if request.line == line]
+                    + [self.now])
         for cfg in self.part_cfgs[part]:
             if not (cfg.way_mask >> way) & 1:
                 reasons.append(f"way {way} is outside way mask {cfg.way_mask:#x} of "
@@ -1312,10 +1298,12 @@ class CacheModel:
             if old.valid and old.part == part and state.occupancy[part] + growth >= cfg.max_lines:
                 return None
             if old.valid:
+                # A way freed after the request arrived may postdate its victim choice
                 free = [other for other in range(self.build.ways)
                         if other != way and (cfg.way_mask >> other) & 1
                         and (set_index, other) not in state.deleted
-                        and not state.entry(set_index, other).valid]
+                        and not state.entry(set_index, other).valid
+                        and state.freed.get((set_index, other), -1) < since]
                 if free and not self._all_taken(slice_index, set_index, free, fills):
                     reasons.append(f"replaced a valid line while way {free[0]} was invalid "
                                    f"and no miss in flight could hold it")
@@ -1364,6 +1352,8 @@ class CacheModel:
                     and request.line not in state.where
                     and not (request.answered and request.no_alloc)):
                 misses.setdefault(request.line, request)
+        for fill in self._io_fills(slice_index, line):
+            misses.setdefault(fill.line, fill)
         return list(misses.values())
 
     def _all_taken(self, slice_index, set_index, ways, fills):
@@ -1396,6 +1386,7 @@ class CacheModel:
             if (request.opcode in READS and not request.no_way_seen and not request.answered
                     and self._no_way(slice_index, request.line, request.part)):
                 request.no_way_seen = True
+        self._io_update_no_way(slice_index)
 
     # Private cache holders
 
@@ -1578,6 +1569,7 @@ class CacheModel:
                     pending = record.prior.required(self.build) - record.invalidated
                     self._check("snoop", not pending, index, record.line,
                                 f"replaced line never invalidated in cores {sorted(pending)}")
+        self._io_finish()
         # Compare the error log with its causes
         for code in TRACKED_ERRORS:
             self._check("error-log", self.seen_errors[code] == self.expected_errors[code],
