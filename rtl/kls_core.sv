@@ -47,6 +47,21 @@ module kls_core #(
     output logic [kls_pkg::tracker_width(Cfg)-1:0] lb_wdata_trk_o,
     output logic [         kls_pkg::LineWidth-1:0] lb_wdata_o,
     output logic [      kls_pkg::BeatsPerLine-1:0] lb_wpoison_o,
+    output logic                                   lb_io_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] lb_io_trk_o,
+    output logic [         kls_pkg::LineWidth-1:0] lb_io_data_o,
+    output logic [      kls_pkg::BeatsPerLine-1:0] lb_io_poison_o,
+
+    // I/O responses and write data
+    output logic [Cfg.trackers-1:0]                       io_pull_open_o,
+    output logic [Cfg.trackers-1:0]                       io_comp_open_o,
+    output logic [Cfg.trackers-1:0]                       io_send_open_o,
+    output logic [Cfg.trackers-1:0]                       io_wdata_open_o,
+    output logic [Cfg.trackers-1:0][Cfg.txn_id_width-1:0] txn_o,
+    input  logic [Cfg.trackers-1:0]                       io_pull_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_comp_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_send_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_wdata_mask_i,
 
     // Core write data
     input  logic        core_wdata_valid_i,
@@ -175,6 +190,8 @@ module kls_core #(
   set_t       cmp_set;
   trk_vec_t   cmp_victim;
   way_mask_t  cmp_held;
+  part_t      cmp_part;
+  way_mask_t  cmp_stash;
   logic       retire_valid;
   trk_t       retire_trk;
   logic       report_valid;
@@ -213,6 +230,8 @@ module kls_core #(
       .cmp_set_i          (cmp_set),
       .cmp_victim_o       (cmp_victim),
       .cmp_held_o         (cmp_held),
+      .cmp_part_i         (cmp_part),
+      .cmp_stash_o        (cmp_stash),
       .report_valid_i     (report_valid),
       .report_i           (report),
       .s5_valid_i         (s5_valid),
@@ -263,6 +282,15 @@ module kls_core #(
       .miss_txn_o         (miss_txn_o),
       .miss_trk_o         (miss_trk_o),
       .miss_ready_i       (miss_ready_i),
+      .io_pull_open_o     (io_pull_open_o),
+      .io_comp_open_o     (io_comp_open_o),
+      .io_send_open_o     (io_send_open_o),
+      .io_wdata_open_o    (io_wdata_open_o),
+      .txn_o              (txn_o),
+      .io_pull_mask_i     (io_pull_mask_i),
+      .io_comp_mask_i     (io_comp_mask_i),
+      .io_send_mask_i     (io_send_mask_i),
+      .io_wdata_mask_i    (io_wdata_mask_i),
       .error_valid_o      (wdata_error_valid_o),
       .error_o            (wdata_error_o),
       .ack_error_valid_o  (ack_error_valid_o),
@@ -290,6 +318,8 @@ module kls_core #(
       .trk_cmp_set_o     (cmp_set),
       .trk_cmp_victim_i  (cmp_victim),
       .trk_cmp_held_i    (cmp_held),
+      .trk_cmp_part_o    (cmp_part),
+      .trk_cmp_stash_i   (cmp_stash),
       .retire_valid_i    (retire_valid),
       .retire_trk_i      (retire_trk),
       .report_valid_o    (report_valid),
@@ -306,6 +336,10 @@ module kls_core #(
       .lb_pipe_trk_o     (lb_pipe_trk_o),
       .lb_pipe_data_i    (lb_pipe_data_i),
       .lb_pipe_poison_i  (lb_pipe_poison_i),
+      .lb_io_valid_o     (lb_io_valid_o),
+      .lb_io_trk_o       (lb_io_trk_o),
+      .lb_io_data_o      (lb_io_data_o),
+      .lb_io_poison_o    (lb_io_poison_o),
       .mem_rd_valid_o    (mem_rd_valid_o),
       .mem_rd_trk_o      (mem_rd_trk_o),
       .mem_rd_addr_o     (mem_rd_addr_o),

@@ -7,6 +7,7 @@ rtl/kls_wdrr.sv
 rtl/kls_ingress_account.sv
 rtl/kls_ingress.sv
 rtl/kls_partition.sv
+rtl/kls_stash.sv
 rtl/kls_dir_decide.sv
 rtl/kls_pool.sv
 rtl/kls_pool_credit.sv
@@ -23,6 +24,8 @@ rtl/kls_tracker.sv
 rtl/kls_core.sv
 rtl/kls_data_array.sv
 rtl/kls_line_buf.sv
+rtl/kls_io_wdata.sv
+rtl/kls_io_rsp.sv
 rtl/kls_wb_buffer.sv
 rtl/kls_mem_port.sv
 rtl/kls_directory.sv

@@ -136,6 +136,7 @@ module kls_tag_decide #(
   repl_row_t             repl_next;
   logic                  alloc_commit;
   logic                  release_commit;
+  part_t                 release_part;
   way_mask_t             line_valid;
   part_t      [Ways-1:0] line_part;
 
@@ -153,7 +154,7 @@ module kls_tag_decide #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .part_cfg_i     (part_cfg_i),
-      .req_part_i     (s3_q.op.part),
+      .req_part_i     (s3_q.alloc_part),
       .line_valid_i   (line_valid),
       .line_part_i    (line_part),
       .blocked_i      (blocked),
@@ -165,11 +166,24 @@ module kls_tag_decide #(
       .touch_way_i    (touch_way),
       .repl_o         (repl_next),
       .alloc_valid_i  (alloc_commit),
-      .alloc_part_i   (s3_q.op.part),
+      .alloc_part_i   (s3_q.alloc_part),
       .release_valid_i(release_commit),
-      .release_part_i (victim_entry.part),
+      .release_part_i (release_part),
       .occupancy_o    (occupancy_o)
   );
+
+  // Decide whether an I/O write may stash
+  // S2 counted the set's stashed lines, so S3 only combines flags. A write to the set by the pass
+  // one stage ahead, or a stash fill it holds, is not in that count, so the pass tries again.
+  logic stash_ok;
+  logic stash_place;
+  logic stash_retry;
+
+  assign stash_ok = s3_q.stash_permit && s3_q.stash_room;
+  assign stash_place = stash_ok && (entry_select & s3_q.place_ways) != '0;
+  assign stash_retry = s3_q.op.op == kls_pkg::ReqIoWrite && (lookup || complete) &&
+      s3_q.same_set_ahead && s4_q.valid &&
+      ((s4_q.write && s4_q.tag_we != '0) || (s4_q.hold.valid && s4_q.hold.stash));
 
   // Decide the directory action
   logic                data_rsp;
@@ -189,6 +203,10 @@ module kls_tag_decide #(
   core_vec_t           victim_targets;
   logic                victim_held;
   logic                victim_wb;
+  logic                drop;
+  logic                io_stash;
+  logic                io_send;
+  logic                io_redo;
 
   always_comb begin
     victim_entry = '0;
@@ -252,6 +270,13 @@ module kls_tag_decide #(
       .snoop_o            (snoop),
       .snoop_op_o         (snoop_op),
       .snoop_targets_o    (snoop_targets),
+      .stash_place_i      (stash_place),
+      .stash_alloc_i      (stash_ok),
+      .hint_i             (s3_q.op.hint),
+      .drop_o             (drop),
+      .io_stash_o         (io_stash),
+      .io_send_o          (io_send),
+      .io_redo_o          (io_redo),
       .alloc_o            (alloc),
       .victim_targets_o   (victim_targets),
       .victim_held_o      (victim_held),
@@ -267,16 +292,24 @@ module kls_tag_decide #(
   logic need_wb_other;
   logic need_snoop;
   logic unique_op;
+  logic io_write;
+  logic io_read;
+  logic io_memory;
+  logic io_fill;
 
   assign unique_op = s3_q.op.op == kls_pkg::ReqReadUnique || s3_q.op.op == kls_pkg::ReqCleanUnique;
+  assign io_write = s3_q.op.op == kls_pkg::ReqIoWrite;
+  assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
+  assign io_memory = lookup && io_write && !hit && !allocate;
+  assign io_fill = io_send && !data_from_buffer;
   assign allocate = lookup && alloc && victim_found;
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;
   assign victim_pool = victim_valid && victim_entry.dir_mode == kls_pkg::DirPool;
   assign need_wb_evict = victim_valid && victim_wb;
-  assign need_wb_other = no_alloc && unique_op;
-  assign need_snoop = (lookup && snoop) || victim_snoop;
+  assign need_wb_other = (no_alloc && unique_op) || io_memory;
+  assign need_snoop = ((lookup || complete) && snoop) || victim_snoop;
 
   // Check hazards and resources
   kls_core_pkg::outcome_e hazard_outcome;
@@ -333,8 +366,8 @@ module kls_tag_decide #(
   logic pool_retry;
 
   assign pool_retry = (pool_used && !s3_q.pool_known) ||
-      (snoop_busy_i && ((lookup && snoop) || (victim_snoop && !victim_pool)));
-  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && pool_retry) ?
+      (snoop_busy_i && (((lookup || complete) && snoop) || (victim_snoop && !victim_pool)));
+  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && (pool_retry || stash_retry)) ?
       kls_core_pkg::OutRetry : hazard_outcome;
 
   logic commit;
@@ -350,15 +383,17 @@ module kls_tag_decide #(
   assign rsp_reserve_o = commit && !fill && comp_rsp;
   assign wb_alloc_valid_o = commit_lookup && (need_wb_evict || need_wb_other);
   assign wb_alloc_evict_o = need_wb_evict;
-  assign bound_take_o = commit_lookup && need_wb_other;
+  // Only no-allocate unique reads count against the bound, because I/O memory writes use the rest
+  assign bound_take_o = commit_lookup && need_wb_other && !io_memory;
   assign wb_alloc_addr_o = need_wb_evict ? {victim_entry.tag, s3_q.set} : line;
   assign take_o = commit && pool_draw;
 
   // Update replacement and occupancy
-  assign touch = commit_lookup && read_op && (hit || allocate);
+  assign touch = commit_lookup && ((read_op && (hit || allocate)) || (io_write && allocate));
   assign touch_way = hit ? hit_way : victim_way;
   assign alloc_commit = commit_lookup && allocate;
-  assign release_commit = commit_lookup && victim_valid;
+  assign release_commit = (commit_lookup && victim_valid) || (commit && drop);
+  assign release_part = drop ? entry.part : victim_entry.part;
 
   // Build the new row and the S4 work
   always_comb begin
@@ -388,13 +423,20 @@ module kls_tag_decide #(
     filled = '0;
     filled.valid = 1'b1;
     filled.poison = lb_pipe_poison_i;
-    filled.part = s3_q.op.part;
+    filled.part = s3_q.alloc_part;
     filled.tag = line_tag;
     filled.dir_mode = kls_pkg::DirOwner;
     filled.dir = dir_payload_t'(s3_q.op.core);
+    if (io_write) begin
+      filled.dirty = 1'b1;
+      filled.stash = 1'b1;
+      filled.dir_mode = kls_pkg::DirNone;
+      filled.dir = '0;
+    end
 
     way_bit = way_mask_t'(1) << entry_way;
 
+    // Report alloc only for a core miss, because a stash fill is counted as a stash
     if (commit && fill) begin
       s4_d.row.tags[entry_way]  = filled;
       s4_d.row.fatal[entry_way] = 1'b0;
@@ -404,7 +446,7 @@ module kls_tag_decide #(
       s4_d.da_way = entry_way;
       s4_d.event_valid = 1'b1;
       s4_d.event_written = 1'b1;
-      s4_d.event_alloc = 1'b1;
+      s4_d.event_alloc = !io_write;
       s4_d.event_way = entry_way;
     end
 
@@ -427,6 +469,13 @@ module kls_tag_decide #(
       s4_d.event_part = s3_q.op.part;
     end
 
+    // Report an I/O write that goes to memory, charged to its target partition
+    if (commit && io_memory) begin
+      s4_d.event_valid = 1'b1;
+      s4_d.event_no_alloc = 1'b1;
+      s4_d.event_part = s3_q.op.target_part;
+    end
+
     if (touch) begin
       s4_d.row.repl = repl_next;
       s4_d.repl_we  = 1'b1;
@@ -440,7 +489,7 @@ module kls_tag_decide #(
         s4_d.da_req = 1'b1;
         s4_d.da_we  = 1'b1;
         s4_d.da_way = entry_way;
-      end else if (data_rsp) begin
+      end else if (data_rsp || io_fill) begin
         s4_d.da_req = 1'b1;
         s4_d.da_way = entry_way;
       end else if (need_wb_evict) begin
@@ -450,15 +499,16 @@ module kls_tag_decide #(
     end
 
     // Memory read and snoops
-    s4_d.mem_read = commit_lookup && alloc;
+    s4_d.mem_read = commit_lookup && ((alloc && !io_write) || (io_read && !hit));
     s4_d.forward = s3_q.forward;
     s4_d.forward_idx = s3_q.wb_idx;
-    if (commit_lookup && snoop) begin
+    if (commit && !fill && snoop) begin
       s4_d.snoop = 1'b1;
       s4_d.snoop_op = snoop_op;
       s4_d.snoop_addr = line;
       s4_d.snoop_targets = snoop_targets;
-      s4_d.snoop_owner = entry.dir_mode == kls_pkg::DirOwner;
+      // Drop the owner's dirty data for an I/O write, whose pulled line replaces it
+      s4_d.snoop_owner = entry.dir_mode == kls_pkg::DirOwner && !io_write;
     end else if (commit_lookup && victim_snoop) begin
       s4_d.snoop = !victim_pool;
       s4_d.snoop_op = kls_pkg::SnpInvalidate;
@@ -498,6 +548,7 @@ module kls_tag_decide #(
     s4_d.entry_poison = entry.poison;
     s4_d.comp_rsp = commit && !fill && comp_rsp;
     s4_d.comp_type = comp_type;
+    s4_d.io_fill = commit && io_fill;
     s4_d.victim_wb = commit_lookup && need_wb_evict;
     s4_d.victim_wb_idx = wb_alloc_idx_i;
     s4_d.victim_poison = victim_entry.poison;
@@ -510,6 +561,8 @@ module kls_tag_decide #(
     s4_d.hold.way = hit ? hit_way : victim_way;
     s4_d.hold.victim = victim_valid;
     s4_d.hold.victim_addr = {victim_entry.tag, s3_q.set};
+    s4_d.hold.stash = io_write && allocate;
+    s4_d.hold.part = s3_q.alloc_part;
 
     // Tracker report
     s4_d.report.tracker = s3_q.op.tracker;
@@ -527,17 +580,21 @@ module kls_tag_decide #(
     s4_d.report.victim_dirty = victim_entry.dirty;
     s4_d.report.victim_wb = need_wb_evict;
     s4_d.report.victim_wb_idx = wb_alloc_idx_i;
-    s4_d.report.snoop = (lookup && snoop) || victim_snoop;
+    s4_d.report.snoop = ((lookup || complete) && snoop) || victim_snoop;
     s4_d.report.snoop_victim = victim_snoop;
-    s4_d.report.mem_read = lookup && alloc;
+    s4_d.report.mem_read = lookup && ((alloc && !io_write) || (io_read && !hit));
     s4_d.report.fill = allocate;
-    s4_d.report.compack = compack || (lookup && alloc);
-    s4_d.report.miss_send = lookup && alloc;
+    s4_d.report.compack = compack || (lookup && alloc && !io_write);
+    s4_d.report.miss_send = lookup && alloc && !io_write;
     s4_d.report.miss_resp = (s3_q.op.op == kls_pkg::ReqReadShared) ?
         (allocate ? kls_pkg::DataExclusive : kls_pkg::DataShared) : kls_pkg::DataUnique;
-    s4_d.report.no_alloc = no_alloc;
+    s4_d.report.no_alloc = no_alloc && !io_write;
     s4_d.report.other_wb = need_wb_other;
     s4_d.report.other_wb_idx = wb_alloc_idx_i;
+    s4_d.report.io_send = io_send || (lookup && io_read && !hit);
+    s4_d.report.io_comp = io_memory;
+    s4_d.report.io_redo = io_redo;
+    s4_d.report.io_stash = io_stash || (fill && io_write);
 
     // Tag and map errors of this pass
     if (s3_q.valid && !s3_q.init) begin
@@ -597,7 +654,7 @@ module kls_tag_decide #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lookup && snoop |-> !data_rsp && !comp_rsp && snoop_targets != '0 &&
-      !snoop_targets[s3_q.op.core])
+      (!snoop_targets[s3_q.op.core] || io_write || io_read))
   else $error("kls_tag_decide: snoop of line %h with a response or a bad target", line);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit && pool_used |-> s3_q.pool_known)
