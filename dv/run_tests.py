@@ -36,6 +36,9 @@ BUILD_TARGETS = {
 }
 DEFAULT_TIMEOUT = 900
 
+# Seconds each test and shared build took at its last run here, for the order of the next run
+TIMES_FILE = ROOT / "build" / "test-times.tsv"
+
 
 @dataclass
 class Test:
@@ -108,7 +111,11 @@ def parse_list(path):
             continue
         if kind in COCOTB_KINDS and "module" not in options:
             errors.append(f"{path}:{number}: a cocotb test needs module=PATH")
-        unknown = set(options) - {"module", "timeout", "testcase"}
+        for key in ("timeout", "cost"):
+            if key in options and not options[key].isdigit():
+                errors.append(f"{path}:{number}: {key} '{options[key]}' is not a number of seconds")
+                options.pop(key)
+        unknown = set(options) - {"module", "timeout", "testcase", "cost"}
         if unknown:
             errors.append(f"{path}:{number}: unknown options {sorted(unknown)}")
         if any(test.name == name for test in tests):
@@ -173,6 +180,42 @@ def plan_builds(tests):
         folder = ROOT / "build" / "sim" / f"{test.top}-{test.kind}-{digest}"
         builds[key] = Build(test.kind, test.files, test.top, test.seed, folder, timeout)
     return builds
+
+
+def build_name(build):
+    return f"build:{build.folder.name}"
+
+
+def read_times(path):
+    """Read the recorded seconds of earlier runs; a damaged file only loses the order."""
+    times = {}
+    if not path.is_file():
+        return times
+    for line in path.read_text().splitlines():
+        name, _, seconds = line.partition("\t")
+        try:
+            times[name] = float(seconds)
+        except ValueError:
+            continue
+    return times
+
+
+def write_times(path, times):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    text = "".join(f"{name}\t{seconds:.1f}\n" for name, seconds in sorted(times.items()))
+    temporary = path.with_suffix(f".{os.getpid()}.tmp")
+    temporary.write_text(text)
+    temporary.replace(path)
+
+
+def expected_seconds(test, build, times):
+    """Expected seconds of a test and the build it waits for, from the last run, else the list."""
+    seconds = times.get(test.name)
+    if seconds is None:
+        seconds = float(test.options.get("cost", test.options.get("timeout", DEFAULT_TIMEOUT)))
+    if build is not None:
+        seconds += times.get(build_name(build), 0.0)
+    return seconds
 
 
 def run_build(build, make):
@@ -278,10 +321,12 @@ def main():
     total = len(tests)
     results = []
     builds = plan_builds(tests)
+    times = read_times(TIMES_FILE)
 
-    # Start the tests with the longest time-outs first, so that the longest runs overlap the rest
-    order = sorted(tests, key=lambda test: -int(test.options.get("timeout", DEFAULT_TIMEOUT)))
+    # Start the longest tests first, so that the last to finish are short ones
+    order = sorted(tests, key=lambda test: -expected_seconds(test, builds.get(build_key(test)), times))
     print(f"running {total} tests on {args.jobs} jobs, {len(builds)} shared builds", flush=True)
+    start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         futures = [pool.submit(guarded, run_test, test, make, builds.get(build_key(test))) for test in order]
         for future in concurrent.futures.as_completed(futures):
@@ -293,6 +338,24 @@ def main():
             detail = "" if result.passed else f": {result.reason}, see {result.log.relative_to(ROOT)}"
             print(f"[{len(results)}/{total}] {result.test.name} ... {verdict}"
                   f" ({result.seconds:.1f} s){detail}", flush=True)
+
+    wall = time.monotonic() - start
+
+    # Record this run's times for the next order
+    for result in results:
+        if result.seconds > 0:
+            times[result.test.name] = result.seconds
+    for build in builds.values():
+        if build.done and build.passed:
+            times[build_name(build)] = build.seconds
+    try:
+        write_times(TIMES_FILE, times)
+    except OSError as error:
+        print(f"warning: test times not recorded ({error})")
+
+    slowest = sorted(results, key=lambda result: -result.seconds)[:10]
+    print("slowest tests: " + ", ".join(f"{result.test.name} {result.seconds:.0f} s" for result in slowest))
+    print(f"wall clock {wall:.0f} s for {total} tests on {args.jobs} jobs")
 
     results.sort(key=lambda result: tests.index(result.test))
     passed = [result for result in results if result.passed]
