@@ -10,6 +10,10 @@ COCOTB_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-
 VERILATOR_JOBS ?= 2
 VERILATOR_COVERAGE ?=
 
+# C++ optimization of Verilator models, used by the unit testbenches too. The runs here are short,
+# so -O0 saves far more compile time than the default -Os gains in run time.
+VERILATOR_CXX_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
 # Environment of one cocotb run
 TB_COCOTB_ENV = \
   COCOTB_TEST_MODULES=$(MODULE) \
@@ -39,7 +43,7 @@ TB_COCOTB_POPPY_RANDOM = $(TB_COCOTB_POPPY) --two-state=random:$(SEED) --two-sta
 
 # Verilator, built once per build folder
 TB_VERILATOR_DIR = $(if $(SIM_BUILD_DIR),$(SIM_BUILD_DIR),$(OUTDIR))
-TB_VERILATOR_BUILD = verilator -cc --exe --build -j $(VERILATOR_JOBS) -Mdir $(TB_VERILATOR_DIR)/obj \
+TB_VERILATOR_BUILD = verilator -cc --exe --build -j $(VERILATOR_JOBS) $(VERILATOR_CXX_OPT) -Mdir $(TB_VERILATOR_DIR)/obj \
   --top-module $(TOP) --timescale 1ns/1ps --vpi --public-flat-rw --prefix Vtop -o Vtop \
   -Wno-fatal -Wno-lint -Wno-style --assert --x-assign unique --x-initial unique $(VERILATOR_COVERAGE) \
   -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
