@@ -69,7 +69,7 @@ sim-sv:
 
 sim-sv-verilator:
 	@verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-	  -j $(VERILATOR_JOBS) -f $(MACRO_MODELS_F) -f $(FILELIST) --top-module $(TOP) \
+	  -j $(VERILATOR_JOBS) $(VERILATOR_CXX_OPT) -f $(MACRO_MODELS_F) -f $(FILELIST) --top-module $(TOP) \
 	  --Mdir $(OUTDIR)/obj -o sim > $(OUTDIR)/build.log 2>&1 \
 	  || { cat $(OUTDIR)/build.log; exit 1; }
 	@$(OUTDIR)/obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2
