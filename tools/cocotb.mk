@@ -10,9 +10,12 @@ COCOTB_USERS = $(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-
 VERILATOR_JOBS ?= 2
 VERILATOR_COVERAGE ?=
 
-# C++ optimization of Verilator models, used by the unit testbenches too. The runs here are short,
-# so -O0 saves far more compile time than the default -Os gains in run time.
-VERILATOR_CXX_OPT ?= -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# C++ optimization of Verilator models, used by the unit testbenches too. Most runs are short, so
+# -O0 saves more compile time than the default -Os gains in run time. The suspect table testbench
+# simulates over a million cycles, which take six times as long at -O0, so it keeps -Os.
+VERILATOR_DEFAULT_OPT_TOPS := tb_suspect
+VERILATOR_CXX_OPT ?= $(if $(filter $(VERILATOR_DEFAULT_OPT_TOPS),$(TOP)),, \
+  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0")
 
 # Environment of one cocotb run
 TB_COCOTB_ENV = \
