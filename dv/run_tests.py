@@ -211,8 +211,11 @@ def write_times(path, times):
 def expected_seconds(test, build, times):
     """Expected seconds of a test and the build it waits for, from the last run, else the list."""
     seconds = times.get(test.name)
+    if seconds is None and "cost" in test.options:
+        seconds = float(test.options["cost"])
     if seconds is None:
-        seconds = float(test.options.get("cost", test.options.get("timeout", DEFAULT_TIMEOUT)))
+        # The slow tests of the list run for about an eighth of their time-outs
+        seconds = int(test.options.get("timeout", DEFAULT_TIMEOUT)) / 8
     if build is not None:
         seconds += times.get(build_name(build), 0.0)
     return seconds
