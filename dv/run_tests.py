@@ -344,7 +344,8 @@ def main():
 
     wall = time.monotonic() - start
 
-    # Record this run's times for the next order
+    # Record this run's times for the next order, over what other runs wrote meanwhile
+    times = read_times(TIMES_FILE)
     for result in results:
         if result.seconds > 0:
             times[result.test.name] = result.seconds
