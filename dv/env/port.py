@@ -36,29 +36,6 @@ def value(handle):
         return None
 
 
-class Driven:
-    """A signal handle whose writes reach the simulator only when the value changes."""
-
-    __slots__ = ("handle", "last")
-
-    def __init__(self, handle):
-        self.handle = handle
-        self.last = None
-
-    def __getattr__(self, name):
-        return getattr(self.handle, name)
-
-    @property
-    def value(self):
-        return self.handle.value
-
-    @value.setter
-    def value(self, new):
-        if new != self.last:
-            self.handle.value = new
-            self.last = new
-
-
 class PortTxn:
     """A request as the slice has seen it so far."""
 
@@ -123,12 +100,6 @@ class SlicePort:
             "event_valid",
         ):
             self.h[name] = handle(name)
-
-        # Write the core, snoop and I/O inputs only on a change, which saves most of the writes
-        # of a cycle. The AXI inputs stay plain handles because the memory model writes them too.
-        for name in self.h:
-            if not name.startswith("axi_"):
-                self.h[name] = Driven(self.h[name])
         self.event_handles = [handle("event_" + name) for name in self.EVENT_FIELDS]
         self.axi = {}
         for name in ("arid", "araddr", "arlen", "arsize", "arburst", "awid", "awaddr", "awlen", "awsize",
@@ -208,9 +179,6 @@ class SlicePort:
 
     def drive_idle(self):
         h = self.h
-        for handle in h.values():
-            if isinstance(handle, Driven):
-                handle.last = None
         for name in ("core_req_valid", "core_wdata_valid", "snp_ack_valid", "io_req_valid", "io_wdata_valid"):
             h[name].value = 0
         for name in ("core_req_txn_id", "core_req_part", "core_req_core", "core_req_addr", "core_req_opcode",
