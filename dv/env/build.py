@@ -95,6 +95,17 @@ class ReqOp(enum.IntEnum):
     DELETE = 7
 
 
+class IoOp(enum.IntEnum):
+    WRITE = 0
+    READ = 1
+
+
+class IoRsp(enum.IntEnum):
+    PULL = 0
+    COMP = 1
+    DATA = 2
+
+
 class DirMode(enum.IntEnum):
     NONE = 0
     OWNER = 1
