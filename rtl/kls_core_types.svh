@@ -19,11 +19,13 @@
     line_addr_t addr; \
     core_t core; \
     part_t part; \
+    part_t target_part; \
     txn_t txn; \
     way_t way; \
     logic hit; \
     logic ack_data; \
     logic first; \
+    logic hint; \
   } issue_t; \
   typedef struct packed { \
     trk_t tracker; \
@@ -51,6 +53,10 @@
     logic no_alloc; \
     logic other_wb; \
     wb_idx_t other_wb_idx; \
+    logic io_send; \
+    logic io_comp; \
+    logic io_redo; \
+    logic io_stash; \
   } report_t;
 
 `endif
