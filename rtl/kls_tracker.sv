@@ -207,9 +207,13 @@ module kls_tracker #(
   always_comb begin
     for (int unsigned index = 0; index < Trackers; index++) begin
       active[index] = trk_q[index].state != kls_core_pkg::TrkFree;
-      ready_new[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait && trk_q[index].first;
+      // Offer the first pass of an I/O request with the other passes
+      // A stash is ready only once its data has arrived, long after its admission, so in the age
+      // order of new requests it would go ahead of every core request admitted meanwhile.
+      ready_new[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait &&
+          trk_q[index].first && !trk_q[index].io;
       ready_other[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait &&
-          !trk_q[index].first;
+          (!trk_q[index].first || trk_q[index].io);
       pull_ready_vec[index] = active[index] && trk_q[index].pull;
       miss_ready_vec[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].miss &&
           !trk_q[index].mem_wait && !trk_q[index].fill;
