@@ -75,7 +75,7 @@ A request enters the ingress buffer and waits in the virtual queue of its partit
 
 In the cycle after admission, the tracker compares the new line address with every active tracker. If an earlier tracker holds the same line, the new one links behind the youngest of them and waits until it retires. This puts all requests to one line in admission order, whatever their source, and it avoids the loop in which two requests that wait for pulled data would each wait for the other. A WriteBack first makes a lookup pass, which holds its way so that no miss can choose the line as a victim, and only then sends its pull. When the line has arrived in its line buffer, a second pass writes it if the sender still owns the line.
 
-The tag pipeline takes one operation per cycle. The tracker offers newly admitted requests and other passes (fills, completions and wake-ups, oldest first) in turn, so streaming partitions cannot take every slot from new requests. The age order of the trackers is a full order from reset on, so the oldest ready tracker is always a single one, and its one-hot pick selects the pass record without a priority encoder. During the initialization sweep only sweep operations run.
+The tag pipeline takes one operation per cycle. The tracker offers newly admitted core requests and other passes (I/O requests, fills, completions and wake-ups, oldest first) in turn, so streaming partitions cannot take every slot from new requests. An I/O request counts with the other passes because a stash becomes ready only when its write data has arrived, long after its admission, and in the age order of new requests it would go ahead of every core request admitted meanwhile. The age order of the trackers is a full order from reset on, so the oldest ready tracker is always a single one, and its one-hot pick selects the pass record without a priority encoder. During the initialization sweep only sweep operations run.
 
 ============  ================================================================================
 Stage         Work

@@ -73,8 +73,8 @@ First review
    * - 12
      - Fills and replays of three streaming partitions take every pipeline slot from a fourth partition.
      - target miss
-     - Resource sleeps, and S0 alternates between new requests and tracker passes.
-     - isolation test (waits for stashing)
+     - Resource sleeps, and S0 alternates between new core requests and the other passes, I/O requests included.
+     - ``top_isolation`` (misses the latency target, see the README's known issues)
    * - 13
      - Writeback entries held until the B response limit a write stream to 40% of the bus.
      - target miss
