@@ -30,6 +30,14 @@ module kls_core #(
     input  logic [kls_pkg::set_width(Cfg)-1:0] init_set_i,
     output logic                               init_ready_o,
 
+    // Maintenance commands
+    input  logic                       maint_cmd_valid_i,
+    input  kls_pkg::maint_cmd_t        maint_cmd_i,
+    output logic                       maint_cmd_ready_o,
+    output logic                       maint_done_valid_o,
+    output logic                [63:0] maint_done_data_o,
+    output logic                       maint_busy_o,
+
     // Data array
     output logic                                                       da_req_o,
     output logic                                                       da_we_o,
@@ -188,6 +196,66 @@ module kls_core #(
   logic       pool_return;
   part_t      pool_return_part;
 
+  // Maintenance sequencer, its map pass and its tracker
+  localparam int unsigned MaintTracker = Cfg.trackers - 1;
+
+  logic       maint_pass_valid;
+  issue_t     maint_pass;
+  logic       maint_pass_ready;
+  logic       maint_result_valid;
+  tag_entry_t maint_entry;
+  logic       maint_fatal;
+  way_mask_t  maint_map;
+  logic       maint_map_fatal;
+  logic       maint_held;
+  logic       maint_deleted;
+  logic       maint_admit_valid;
+  line_addr_t maint_admit_addr;
+  way_t       maint_admit_way;
+  part_t      maint_admit_part;
+  logic       maint_admit_ready;
+  logic       maint_flushed;
+  logic       maint_retired;
+
+  assign maint_flushed = report_valid && report.tracker == trk_t'(MaintTracker) &&
+      report.pass == kls_pkg::PassFill;
+  assign maint_retired = retire_valid && retire_trk == trk_t'(MaintTracker);
+
+  kls_maint #(
+      .Cfg         (Cfg),
+      .issue_port_t(issue_t),
+      .entry_t     (tag_entry_t)
+  ) u_maint (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cmd_valid_i       (maint_cmd_valid_i),
+      .cmd_i             (maint_cmd_i),
+      .cmd_ready_o       (maint_cmd_ready_o),
+      .done_valid_o      (maint_done_valid_o),
+      .done_data_o       (maint_done_data_o),
+      .del_valid_i       (tag_error_valid_o && tag_error_o == kls_pkg::ErrTagFatal),
+      .del_set_i         (error_set_o),
+      .del_way_i         (tag_error_way_o),
+      .pass_valid_o      (maint_pass_valid),
+      .pass_o            (maint_pass),
+      .pass_ready_i      (maint_pass_ready),
+      .result_valid_i    (maint_result_valid),
+      .result_entry_i    (maint_entry),
+      .result_fatal_i    (maint_fatal),
+      .result_map_i      (maint_map),
+      .result_map_fatal_i(maint_map_fatal),
+      .result_held_i     (maint_held),
+      .result_deleted_i  (maint_deleted),
+      .admit_valid_o     (maint_admit_valid),
+      .admit_addr_o      (maint_admit_addr),
+      .admit_way_o       (maint_admit_way),
+      .admit_part_o      (maint_admit_part),
+      .admit_ready_i     (maint_admit_ready),
+      .flushed_i         (maint_flushed),
+      .retired_i         (maint_retired),
+      .busy_o            (maint_busy_o)
+  );
+
   kls_tracker #(
       .Cfg          (Cfg),
       .core_wdata_t (core_wdata_t),
@@ -204,6 +272,11 @@ module kls_core #(
       .retire_valid_o     (retire_valid),
       .retire_part_o      (retire_part_o),
       .retire_trk_o       (retire_trk),
+      .maint_admit_valid_i(maint_admit_valid),
+      .maint_admit_addr_i (maint_admit_addr),
+      .maint_admit_way_i  (maint_admit_way),
+      .maint_admit_part_i (maint_admit_part),
+      .maint_admit_ready_o(maint_admit_ready),
       .issue_valid_o      (issue_valid),
       .issue_o            (issue),
       .issue_ready_i      (issue_ready),
@@ -271,7 +344,8 @@ module kls_core #(
       .part_cfg_t   (part_cfg_t),
       .issue_port_t (issue_t),
       .report_port_t(report_t),
-      .event_t      (event_t)
+      .event_t      (event_t),
+      .entry_t      (tag_entry_t)
   ) u_pipe (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -280,6 +354,16 @@ module kls_core #(
       .init_valid_i      (init_valid_i),
       .init_set_i        (init_set_i),
       .init_ready_o      (init_ready_o),
+      .maint_valid_i       (maint_pass_valid),
+      .maint_pass_i        (maint_pass),
+      .maint_ready_o       (maint_pass_ready),
+      .maint_result_valid_o(maint_result_valid),
+      .maint_entry_o       (maint_entry),
+      .maint_fatal_o       (maint_fatal),
+      .maint_map_o         (maint_map),
+      .maint_map_fatal_o   (maint_map_fatal),
+      .maint_held_o        (maint_held),
+      .maint_deleted_o     (maint_deleted),
       .issue_valid_i     (issue_valid),
       .issue_i           (issue),
       .issue_ready_o     (issue_ready),
@@ -405,7 +489,8 @@ module kls_core #(
       .held_o        (pool_used_o)
   );
 
-  assign retire_valid_o = retire_valid;
+  // The maintenance tracker is not counted against any partition
+  assign retire_valid_o = retire_valid && retire_trk != trk_t'(MaintTracker);
 
   logic unused_enable;
   assign unused_enable = enable_i;

@@ -19,7 +19,14 @@ module kls_delete #(
     input  kls_pkg::maint_cmd_t        maint_cmd_i,
     output logic                       maint_ready_o,
     output logic                       maint_rsp_valid_o,
-    output logic                [63:0] maint_rsp_data_o
+    output logic                [63:0] maint_rsp_data_o,
+
+    // Commands to the maintenance sequencer, one at a time
+    output logic                       run_valid_o,
+    output kls_pkg::maint_cmd_t        run_cmd_o,
+    input  logic                       run_ready_i,
+    input  logic                       run_done_valid_i,
+    input  logic                [63:0] run_done_data_i
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -29,10 +36,6 @@ module kls_delete #(
   localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned NotServedBit = 63;
-  localparam int unsigned EchoSetLsb = 0;
-  localparam int unsigned EchoWayLsb = 16;
-  localparam int unsigned EchoOpLsb = 24;
 
   typedef enum logic [1:0] {
     InitStart,
@@ -46,7 +49,7 @@ module kls_delete #(
   logic                [     DrainWidth-1:0] drain_q;
   logic                                      rsp_valid_q;
   logic                [               63:0] rsp_data_q;
-  logic                [               63:0] rsp_echo;
+  logic                                      running_q;
 
   logic                                      accepting;
 
@@ -118,27 +121,25 @@ module kls_delete #(
       .count_o     (queue_count)
   );
 
-  // Answer each command after the sweep
-  // No command is served by this version of the slice. Each is answered with the not-served bit
-  // and an echo of the command in the command register's layout.
-  assign queue_pop = queue_valid && init_done_o;
-
-  always_comb begin
-    rsp_echo = '0;
-    rsp_echo[NotServedBit] = 1'b1;
-    rsp_echo[EchoSetLsb+:10] = queue_cmd.set;
-    rsp_echo[EchoWayLsb+:4] = queue_cmd.way;
-    rsp_echo[EchoOpLsb+:2] = queue_cmd.op;
-  end
+  // Run each command after the sweep, the next one once the last is answered
+  assign run_valid_o = queue_valid && init_done_o && !running_q;
+  assign run_cmd_o = queue_cmd;
+  assign queue_pop = run_valid_o && run_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      running_q   <= 1'b0;
       rsp_valid_q <= 1'b0;
       rsp_data_q  <= '0;
     end else begin
-      rsp_valid_q <= queue_pop;
       if (queue_pop) begin
-        rsp_data_q <= rsp_echo;
+        running_q <= 1'b1;
+      end else if (run_done_valid_i) begin
+        running_q <= 1'b0;
+      end
+      rsp_valid_q <= run_done_valid_i;
+      if (run_done_valid_i) begin
+        rsp_data_q <= run_done_data_i;
       end
     end
   end
@@ -160,6 +161,8 @@ module kls_delete #(
   else $error("kls_delete: queue count %0d", queue_count);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(maint_valid_i))
   else $error("kls_delete: unknown command valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_done_valid_i |-> running_q)
+  else $error("kls_delete: response without a command running");
 `endif
 
 endmodule

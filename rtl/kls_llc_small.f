@@ -19,6 +19,7 @@ rtl/kls_tracker_order.sv
 rtl/kls_tracker_wb.sv
 rtl/kls_tracker_send.sv
 rtl/kls_tracker.sv
+rtl/kls_maint.sv
 rtl/kls_core.sv
 rtl/kls_data_array.sv
 rtl/kls_line_buf.sv

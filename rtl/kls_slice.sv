@@ -109,6 +109,14 @@ module kls_slice #(
   logic init_valid;
   set_t init_set;
   logic init_ready;
+
+  // Maintenance commands between the queue and the sequencer
+  logic                       maint_run_valid;
+  kls_pkg::maint_cmd_t        maint_run_cmd;
+  logic                       maint_run_ready;
+  logic                       maint_done_valid;
+  logic                [63:0] maint_done_data;
+  logic                       maint_busy;
   logic init_done;
   logic init_done_q;
 
@@ -284,7 +292,7 @@ module kls_slice #(
       .part_cfg_i      (part_cfg_i),
       .free_valid_i    (free_valid),
       .free_tracker_i  (free_tracker),
-      .maint_busy_i    (1'b0),
+      .maint_busy_i    (maint_busy),
       .pool_available_i(pool_available),
       .admit_valid_o   (admit_valid),
       .admit_o         (admit),
@@ -319,6 +327,12 @@ module kls_slice #(
       .init_valid_i       (init_valid),
       .init_set_i         (init_set),
       .init_ready_o       (init_ready),
+      .maint_cmd_valid_i  (maint_run_valid),
+      .maint_cmd_i        (maint_run_cmd),
+      .maint_cmd_ready_o  (maint_run_ready),
+      .maint_done_valid_o (maint_done_valid),
+      .maint_done_data_o  (maint_done_data),
+      .maint_busy_o       (maint_busy),
       .da_req_o           (da_req),
       .da_we_o            (da_we),
       .da_row_o           (da_row),
@@ -670,7 +684,12 @@ module kls_slice #(
       .maint_cmd_i      (maint_cmd_i),
       .maint_ready_o    (maint_ready_o),
       .maint_rsp_valid_o(maint_rsp_valid_o),
-      .maint_rsp_data_o (maint_rsp_data_o)
+      .maint_rsp_data_o (maint_rsp_data_o),
+      .run_valid_o      (maint_run_valid),
+      .run_cmd_o        (maint_run_cmd),
+      .run_ready_i      (maint_run_ready),
+      .run_done_valid_i (maint_done_valid),
+      .run_done_data_i  (maint_done_data)
   );
 
   assign init_done_o = init_done;

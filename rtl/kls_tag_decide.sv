@@ -87,6 +87,18 @@ module kls_tag_decide #(
   assign fill = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill;
   assign complete = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassComplete;
 
+  // Maintenance passes: the map pass of a command, and the deletion of a line on its tracker
+  // A map pass carries its command in the low bits of the transaction id, which it has no use for.
+  logic               maint;
+  kls_pkg::maint_op_e maint_op;
+  logic               delete_lookup;
+  logic               delete_fill;
+
+  assign maint = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassMaint;
+  assign maint_op = kls_pkg::maint_op_e'(s3_q.op.txn[1:0]);
+  assign delete_lookup = lookup && s3_q.op.op == kls_pkg::ReqDelete;
+  assign delete_fill = fill && s3_q.op.op == kls_pkg::ReqDelete;
+
   assign ahead = s4_q.valid && s4_q.write && s3_q.same_set_ahead;
   assign row = ahead ? s4_q.row : s3_q.row;
   assign hits = ahead ? s3_q.hits_ahead : s3_q.hits;
@@ -128,6 +140,9 @@ module kls_tag_decide #(
   logic                  victim_found;
   way_t                  victim_way;
   way_mask_t             victim_select;
+  way_t                  evict_way;
+  way_mask_t             evict_select;
+  logic                  delete_hit;
   tag_entry_t            victim_entry;
   logic                  touch;
   way_t                  touch_way;
@@ -165,7 +180,7 @@ module kls_tag_decide #(
       .alloc_valid_i  (alloc_commit),
       .alloc_part_i   (s3_q.op.part),
       .release_valid_i(release_commit),
-      .release_part_i (victim_entry.part),
+      .release_part_i (fill ? entry.part : victim_entry.part),
       .occupancy_o    (occupancy_o)
   );
 
@@ -188,10 +203,15 @@ module kls_tag_decide #(
   logic                victim_held;
   logic                victim_wb;
 
+  // Evict the line of a deletion from its own way
+  assign delete_hit = delete_lookup && hits[s3_q.op.way];
+  assign evict_way = delete_lookup ? s3_q.op.way : victim_way;
+  assign evict_select = delete_lookup ? s3_q.way_select : victim_select;
+
   always_comb begin
     victim_entry = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      victim_entry |= row.tags[way] & {$bits(tag_entry_t) {victim_select[way]}};
+      victim_entry |= row.tags[way] & {$bits(tag_entry_t) {evict_select[way]}};
     end
   end
 
@@ -229,7 +249,7 @@ module kls_tag_decide #(
       .entry_i            (entry),
       .ack_data_i         (s3_q.op.ack_data),
       .lines_i            (row.tags),
-      .victim_select_i    (victim_select),
+      .victim_select_i    (evict_select),
       .pool_vector_i      (pool_vector),
       .pool_good_i        (!pool_bad),
       .pool_draw_i        (pool_draw),
@@ -267,7 +287,7 @@ module kls_tag_decide #(
   logic unique_op;
 
   assign unique_op = s3_q.op.op == kls_pkg::ReqReadUnique || s3_q.op.op == kls_pkg::ReqCleanUnique;
-  assign allocate = lookup && alloc && victim_found;
+  assign allocate = (lookup && alloc && victim_found) || delete_hit;
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;
@@ -323,7 +343,11 @@ module kls_tag_decide #(
 
   assign pool_retry = (pool_used && !s3_q.pool_known) ||
       (snoop_busy_i && ((lookup && snoop) || (victim_snoop && !victim_pool)));
-  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && pool_retry) ?
+  // Retry a deletion while another tracker still holds its way
+  logic delete_retry;
+
+  assign delete_retry = delete_hit && held[s3_q.op.way];
+  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && (pool_retry || delete_retry)) ?
       kls_core_pkg::OutRetry : hazard_outcome;
 
   logic commit;
@@ -345,8 +369,9 @@ module kls_tag_decide #(
   // Update replacement and occupancy
   assign touch = commit_lookup && read_op && (hit || allocate);
   assign touch_way = hit ? hit_way : victim_way;
-  assign alloc_commit = commit_lookup && allocate;
-  assign release_commit = commit_lookup && victim_valid;
+  assign alloc_commit = commit_lookup && allocate && !delete_lookup;
+  assign release_commit = (commit_lookup && victim_valid && !delete_lookup) ||
+      (commit && delete_fill && entry.valid);
 
   // Build the new row and the S4 work
   always_comb begin
@@ -383,7 +408,13 @@ module kls_tag_decide #(
 
     way_bit = way_mask_t'(1) << entry_way;
 
-    if (commit && fill) begin
+    if (commit && delete_fill) begin
+      s4_d.row.tags[entry_way] = '0;
+      s4_d.tag_we |= way_bit;
+      s4_d.event_valid = 1'b1;
+      s4_d.event_deleted = 1'b1;
+      s4_d.event_way = entry_way;
+    end else if (commit && fill) begin
       s4_d.row.tags[entry_way]  = filled;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
@@ -413,6 +444,30 @@ module kls_tag_decide #(
       s4_d.repl_we  = 1'b1;
     end
 
+    // Set or clear the map bit, rewriting a row that cannot be corrected
+    s4_d.maint = maint;
+    s4_d.maint_held = held[s3_q.op.way];
+    if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore}) begin
+      if (maint_op == kls_pkg::MaintDelete) begin
+        s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) | way_bit;
+      end else begin
+        s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) & ~way_bit;
+      end
+      s4_d.row.map_fatal = 1'b0;
+      s4_d.map_we = 1'b1;
+    end
+
+    // Delete an invalid or uncorrectable entry at once, unless a fill already holds its way
+    // Zeroing the entry ends the repeated ErrTagFatal reports of its set.
+    if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid) begin
+      s4_d.row.tags[entry_way] = '0;
+      s4_d.row.fatal[entry_way] = 1'b0;
+      s4_d.tag_we |= way_bit;
+      s4_d.event_valid = 1'b1;
+      s4_d.event_deleted = 1'b1;
+      s4_d.event_way = entry_way;
+    end
+
     s4_d.write = s4_d.tag_we != '0 || s4_d.repl_we || s4_d.map_we;
 
     // Data array access
@@ -426,7 +481,7 @@ module kls_tag_decide #(
         s4_d.da_way = entry_way;
       end else if (need_wb_evict) begin
         s4_d.da_req = 1'b1;
-        s4_d.da_way = victim_way;
+        s4_d.da_way = evict_way;
       end
     end
 
@@ -488,7 +543,7 @@ module kls_tag_decide #(
     s4_d.hold.tracker = s3_q.op.tracker;
     s4_d.hold.set = s3_q.set;
     s4_d.hold.hold = hit || allocate;
-    s4_d.hold.way = hit ? hit_way : victim_way;
+    s4_d.hold.way = hit ? hit_way : evict_way;
     s4_d.hold.victim = victim_valid;
     s4_d.hold.victim_addr = {victim_entry.tag, s3_q.set};
 
@@ -499,7 +554,7 @@ module kls_tag_decide #(
     s4_d.report.sleep = sleep;
     s4_d.report.sleep_tracker = hazard_owner;
     s4_d.report.sleep_pending = pending_idx;
-    s4_d.report.way = hit ? hit_way : victim_way;
+    s4_d.report.way = hit ? hit_way : evict_way;
     s4_d.report.hit = lookup && hit;
     s4_d.report.hold = lookup && (hit || allocate);
     s4_d.report.pull = lookup && pull;
@@ -563,6 +618,10 @@ module kls_tag_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_q.valid && !s3_q.init |-> victim_entry == row.tags[victim_way])
   else $error("kls_tag_decide: victim entry is not the entry of way %0d", victim_way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      delete_lookup && commit && delete_hit |-> !held[s3_q.op.way])
+  else $error("kls_tag_decide: deletion of way %0d committed while the way is held", s3_q.op.way);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_commit |-> !blocked[victim_way] && !held[victim_way])

@@ -8,7 +8,8 @@ module kls_tag_pipe #(
     parameter type part_cfg_t = logic,
     parameter type issue_port_t = logic,
     parameter type report_port_t = logic,
-    parameter type event_t = logic
+    parameter type event_t = logic,
+    parameter type entry_t = logic
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,6 +22,18 @@ module kls_tag_pipe #(
     input  logic                               init_valid_i,
     input  logic [kls_pkg::set_width(Cfg)-1:0] init_set_i,
     output logic                               init_ready_o,
+
+    // Map passes of maintenance commands, and their view of the entry at S4
+    input  logic                       maint_valid_i,
+    input  issue_port_t                maint_pass_i,
+    output logic                       maint_ready_o,
+    output logic                       maint_result_valid_o,
+    output entry_t                     maint_entry_o,
+    output logic                       maint_fatal_o,
+    output logic        [Cfg.ways-1:0] maint_map_o,
+    output logic                       maint_map_fatal_o,
+    output logic                       maint_held_o,
+    output logic                       maint_deleted_o,
 
     // Passes from the trackers
     input  logic        issue_valid_i,
@@ -240,16 +253,24 @@ module kls_tag_pipe #(
   assign pw_done_mask = pw_done_valid_i ? (pw_vec_t'(1) << pw_done_idx_i) : '0;
 
   // S0: pick the operation and read the arrays
+  // A map pass goes ahead of the trackers, which can wait a cycle.
+  issue_t maint_pass;
+
+  assign maint_pass = issue_t'(maint_pass_i);
   assign init_ready_o = init_valid_i;
-  assign issue_ready_o = !init_valid_i;
+  assign maint_ready_o = !init_valid_i;
+  assign issue_ready_o = !init_valid_i && !maint_valid_i;
 
   always_comb begin
     s1_d = '0;
-    s1_d.valid = init_valid_i || issue_valid_i;
+    s1_d.valid = init_valid_i || maint_valid_i || issue_valid_i;
     s1_d.init = init_valid_i;
     if (init_valid_i) begin
       s1_d.set = init_set_i;
       s1_d.op.pass = kls_pkg::PassInit;
+    end else if (maint_valid_i) begin
+      s1_d.op  = maint_pass;
+      s1_d.set = maint_pass.addr[SetWidth-1:0];
     end else begin
       s1_d.op  = issue;
       s1_d.set = issue.addr[SetWidth-1:0];
@@ -350,7 +371,8 @@ module kls_tag_pipe #(
   always_comb begin
     s2_hits_ahead = tag_hits(s3_tags, s3_fatal, s2_tag);
     if (s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill) begin
-      s2_hits_ahead[s3_q.op.way] = s3_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth] == s2_tag;
+      s2_hits_ahead[s3_q.op.way] = s3_q.op.op != kls_pkg::ReqDelete &&
+          s3_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth] == s2_tag;
     end
     if (s3_q.valid && s3_q.init) begin
       s2_hits_ahead = '0;
@@ -563,7 +585,16 @@ module kls_tag_pipe #(
   // Count the late snoops that hold a slot but are not sent yet
   assign snp_held_o = 2'(s4_q.valid && s4_q.victim_pool) + 2'(s5_q.valid && s5_q.victim_pool);
 
-  assign report_valid_o = s4_q.valid && !s4_q.init;
+  assign report_valid_o = s4_q.valid && !s4_q.init && !s4_q.maint;
+
+  // Show a map pass its entry and row
+  assign maint_result_valid_o = s4_q.valid && s4_q.maint;
+  assign maint_entry_o = entry_t'(s4_q.row.tags[s4_q.op.way]);
+  assign maint_fatal_o = s4_q.row.fatal[s4_q.op.way];
+  assign maint_map_o = s4_q.row.deleted;
+  assign maint_map_fatal_o = s4_q.row.map_fatal;
+  assign maint_held_o = s4_q.maint_held;
+  assign maint_deleted_o = s4_q.event_deleted;
   assign report_o = report_port_t'(s4_q.report);
 
   // Record the commit of this pass
@@ -573,7 +604,7 @@ module kls_tag_pipe #(
 
   always_comb begin
     event_o = '0;
-    event_o.kind = kls_pkg::EvCommit;
+    event_o.kind = s4_q.event_deleted ? kls_pkg::EvDeleted : kls_pkg::EvCommit;
     event_o.hit = s4_q.event_hit;
     event_o.alloc = s4_q.event_alloc;
     event_o.opcode = s4_q.op.op;
@@ -673,7 +704,7 @@ module kls_tag_pipe #(
   assign wb_fill_data_o = da_rdata_i;
   assign wb_fill_poison_o = da_uncorrectable_i | s5_q.victim_poison;
 
-  assign s5_valid_o = s5_q.valid && s5_q.commit;
+  assign s5_valid_o = s5_q.valid && s5_q.commit && s5_q.op.pass != kls_pkg::PassMaint;
   assign s5_trk_o = s5_q.op.tracker;
 
   // Report tag and data errors of the pass at S5
@@ -724,11 +755,15 @@ module kls_tag_pipe #(
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      maint_valid_i && maint_ready_o |-> maint_pass.pass == kls_pkg::PassMaint)
+  else $error("kls_tag_pipe: maintenance input with pass kind %0d", maint_pass.pass);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       init_valid_i |-> !issue_valid_i || !issue_ready_o)
   else $error("kls_tag_pipe: init and a pass in S0 together");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      event_valid_o |-> event_o.line_valid && !(event_o.hit && event_o.alloc))
+      event_valid_o |-> (event_o.line_valid || s4_q.event_deleted) && !(event_o.hit && event_o.alloc))
   else
     $error(
         "kls_tag_pipe: commit record of way %0d with no line or both hit and alloc", event_o.way

@@ -78,6 +78,7 @@
     logic event_written; \
     logic event_hit; \
     logic event_alloc; \
+    logic event_deleted; \
     way_t event_way; \
     logic tag_error; \
     kls_pkg::err_e tag_error_code; \
@@ -95,6 +96,8 @@
     logic pool_error; \
     kls_pkg::err_e pool_error_code; \
     way_t pool_error_way; \
+    logic maint; \
+    logic maint_held; \
   } s4_t;
 
 `endif

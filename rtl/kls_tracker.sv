@@ -21,6 +21,13 @@ module kls_tracker #(
     output logic        [   kls_pkg::part_width(Cfg)-1:0] retire_part_o,
     output logic        [kls_pkg::tracker_width(Cfg)-1:0] retire_trk_o,
 
+    // Deletion of a line on the maintenance tracker
+    input  logic                                     maint_admit_valid_i,
+    input  logic [kls_pkg::line_addr_width(Cfg)-1:0] maint_admit_addr_i,
+    input  logic [      kls_pkg::way_width(Cfg)-1:0] maint_admit_way_i,
+    input  logic [     kls_pkg::part_width(Cfg)-1:0] maint_admit_part_i,
+    output logic                                     maint_admit_ready_o,
+
     // Passes to the tag pipeline
     output logic        issue_valid_o,
     output issue_port_t issue_o,
@@ -214,7 +221,18 @@ module kls_tracker #(
     end
   end
 
-  assign admit_mask = admit_valid_i ? (trk_vec_t'(1) << admit.tracker) : '0;
+  // Take a deletion in a cycle without an admission, so the link compare sees one new tracker
+  logic       maint_admit;
+  logic       admit_any;
+  trk_t       admit_trk;
+  line_addr_t admit_addr;
+
+  assign maint_admit_ready_o = !admit_valid_i && !active[MaintTracker];
+  assign maint_admit = maint_admit_valid_i && maint_admit_ready_o;
+  assign admit_any = admit_valid_i || maint_admit;
+  assign admit_trk = admit_valid_i ? admit.tracker : trk_t'(MaintTracker);
+  assign admit_addr = admit_valid_i ? admit.addr : maint_admit_addr_i;
+  assign admit_mask = admit_any ? (trk_vec_t'(1) << admit_trk) : '0;
   assign retire_valid_o = retire_valid;
   assign retire_trk_o = retire_trk;
 
@@ -270,8 +288,8 @@ module kls_tracker #(
   ) u_order (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .admit_valid_i  (admit_valid_i),
-      .admit_tracker_i(admit.tracker),
+      .admit_valid_i  (admit_any),
+      .admit_tracker_i(admit_trk),
       .active_i       (active),
       .free_valid_o   (free_valid_o),
       .free_tracker_o (free_tracker_o),
@@ -658,6 +676,14 @@ module kls_tracker #(
         entry.txn = admit.txn_id;
         entry.pass = kls_pkg::PassLookup;
         entry.first = 1'b1;
+        if (!admit_valid_i) begin
+          entry.op   = kls_pkg::ReqDelete;
+          entry.addr = maint_admit_addr_i;
+          entry.core = '0;
+          entry.part = maint_admit_part_i;
+          entry.txn  = '0;
+          entry.way  = maint_admit_way_i;
+        end
       end
 
       trk_d[index] = entry;
@@ -672,9 +698,9 @@ module kls_tracker #(
       link_addr_q <= '0;
     end else begin
       trk_q       <= trk_d;
-      link_q      <= admit_valid_i;
-      link_trk_q  <= admit.tracker;
-      link_addr_q <= admit.addr;
+      link_q      <= admit_any;
+      link_trk_q  <= admit_trk;
+      link_addr_q <= admit_addr;
     end
   end
 

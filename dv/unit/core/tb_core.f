@@ -16,5 +16,6 @@ rtl/kls_tracker_order.sv
 rtl/kls_tracker_wb.sv
 rtl/kls_tracker_send.sv
 rtl/kls_tracker.sv
+rtl/kls_maint.sv
 rtl/kls_core.sv
 dv/unit/core/tb_core.sv

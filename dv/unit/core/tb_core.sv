@@ -83,6 +83,12 @@ module tb_core;
   logic init_valid;
   set_t init_set;
   logic init_ready;
+
+  // Maintenance port, idle in these cases
+  logic        maint_cmd_ready;
+  logic        maint_done_valid;
+  logic [63:0] maint_done_data;
+  logic        maint_busy;
   logic da_req;
   logic da_we;
   logic [SetWidth+WayWidth-1:0] da_row;
@@ -219,6 +225,12 @@ module tb_core;
       .init_valid_i       (init_valid),
       .init_set_i         (init_set),
       .init_ready_o       (init_ready),
+      .maint_cmd_valid_i  (1'b0),
+      .maint_cmd_i        ('0),
+      .maint_cmd_ready_o  (maint_cmd_ready),
+      .maint_done_valid_o (maint_done_valid),
+      .maint_done_data_o  (maint_done_data),
+      .maint_busy_o       (maint_busy),
       .da_req_o           (da_req),
       .da_we_o            (da_we),
       .da_row_o           (da_row),
@@ -855,6 +867,9 @@ module tb_core;
     endcase
   endfunction
 
+  // Entries named by an EvDeleted
+  bit deleted_seen[int unsigned];
+
   // Record a tag write from the event port
   function automatic void take_event(event_t record);
     int unsigned row;
@@ -864,6 +879,15 @@ module tb_core;
     bit          found;
     row = record.set * Ways + record.way;
     events_seen++;
+
+    // Follow a deletion: the entry is invalid after it
+    if (record.kind == kls_pkg::EvDeleted) begin
+      deleted_seen[row] = 1'b1;
+      if (event_tags.exists(row)) begin
+        event_tags[row].valid = 1'b0;
+      end
+      return;
+    end
     check(record.kind == kls_pkg::EvCommit, "event of unexpected kind");
     if (record.hit) begin
       hits_seen++;
@@ -2432,6 +2456,8 @@ module tb_core;
     errors_expected = 1000;
     request_and_wait(3, kls_pkg::ReqReadShared, second);
     check(error_logged(kls_pkg::ErrTagFatal, 300, 1), "uncorrectable tag error not reported");
+    repeat (40) @(posedge clk);
+    check(deleted_seen.exists(300 * Ways + 1), "entry with an uncorrectable tag error not deleted");
     check(find_line(second) >= 0 && find_line(second) != 300 * Ways + 1,
           "line with a broken tag entry not placed in another way");
 
