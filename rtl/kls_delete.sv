@@ -123,8 +123,8 @@ module kls_delete #(
 
   // Run each command after the sweep, the next one once the last is answered
   assign run_valid_o = queue_valid && init_done_o && !running_q;
-  assign run_cmd_o = queue_cmd;
-  assign queue_pop = run_valid_o && run_ready_i;
+  assign run_cmd_o   = queue_cmd;
+  assign queue_pop   = run_valid_o && run_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -20,9 +20,9 @@ module kls_maint #(
     output logic                [63:0] done_data_o,
 
     // Deletions requested inside the slice, answered by no response
-    input  logic                del_valid_i,
-    input  logic [SetWidth-1:0] del_set_i,
-    input  logic [WayWidth-1:0] del_way_i,
+    input logic                del_valid_i,
+    input logic [SetWidth-1:0] del_set_i,
+    input logic [WayWidth-1:0] del_way_i,
 
     // Map pass into S0 and its view of the entry at S4
     output logic                       pass_valid_o,
@@ -79,23 +79,23 @@ module kls_maint #(
     MaintRespond
   } state_e;
 
-  state_e                     state_q;
-  kls_pkg::maint_cmd_t        cmd_q;
-  logic                       answer_q;
-  logic                       flushed_q;
-  logic        [PollWidth-1:0] poll_q;
-  line_addr_t                 line_q;
-  part_t                      part_q;
-  logic        [       63:0] rsp_q;
-  logic        [       63:0] rsp_echo;
-  logic        [       63:0] rsp_refused;
-  logic        [       63:0] rsp_tag;
-  logic        [       63:0] rsp_map;
-  tag_entry_t                 entry;
-  set_t                       cmd_set;
-  way_t                       cmd_way;
+  state_e                              state_q;
+  kls_pkg::maint_cmd_t                 cmd_q;
+  logic                                answer_q;
+  logic                                flushed_q;
+  logic                [PollWidth-1:0] poll_q;
+  line_addr_t                          line_q;
+  part_t                               part_q;
+  logic                [         63:0] rsp_q;
+  logic                [         63:0] rsp_echo;
+  logic                [         63:0] rsp_refused;
+  logic                [         63:0] rsp_tag;
+  logic                [         63:0] rsp_map;
+  tag_entry_t                          entry;
+  set_t                                cmd_set;
+  way_t                                cmd_way;
 
-  assign entry = tag_entry_t'(result_entry_i);
+  assign entry   = tag_entry_t'(result_entry_i);
   assign cmd_set = set_t'(cmd_q.set);
   assign cmd_way = way_t'(cmd_q.way);
 
@@ -111,6 +111,9 @@ module kls_maint #(
   logic del_pop;
   del_t del_head;
   logic del_push_ready;
+  logic del_push;
+  logic del_last_valid_q;
+  del_t del_last_q;
   logic del_full;
   logic del_empty;
   logic [$clog2(DelDepth+1)-1:0] del_count;
@@ -123,7 +126,7 @@ module kls_maint #(
       .rst_ni      (rst_ni),
       .push_valid_i(del_push),
       .push_ready_o(del_push_ready),
-      .push_data_i ('{set: del_set_i, way: del_way_i}),
+      .push_data_i (del_t'{set: del_set_i, way: del_way_i}),
       .pop_valid_o (del_pop_valid),
       .pop_ready_i (del_pop),
       .pop_data_o  (del_head),
@@ -136,12 +139,10 @@ module kls_maint #(
   assign unused_del = ^{del_full, del_count};
 
   // Skip a request for the entry asked for last, which every read of its set repeats
-  logic del_push;
-  logic del_last_valid_q;
-  del_t del_last_q;
 
-  assign del_push = del_valid_i && del_push_ready &&
-      !(del_last_valid_q && del_last_q == '{set: del_set_i, way: del_way_i});
+  assign del_push = del_valid_i && del_push_ready && !(del_last_valid_q && del_last_q == del_t
+'{set: del_set_i, way: del_way_i}
+      );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,8 +325,7 @@ module kls_maint #(
   assign busy_o = state_q != MaintIdle;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_i |-> state_q == MaintResult)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> state_q == MaintResult)
   else $error("kls_maint: map pass result while none is due");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

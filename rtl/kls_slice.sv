@@ -111,12 +111,13 @@ module kls_slice #(
   logic init_ready;
 
   // Maintenance commands between the queue and the sequencer
-  logic                       maint_run_valid;
-  kls_pkg::maint_cmd_t        maint_run_cmd;
-  logic                       maint_run_ready;
-  logic                       maint_done_valid;
-  logic                [63:0] maint_done_data;
-  logic                       maint_busy;
+  logic maint_run_valid;
+  kls_pkg::maint_cmd_t maint_run_cmd;
+  logic maint_run_ready;
+  logic maint_done_valid;
+  logic [63:0] maint_done_data;
+  logic maint_busy;
+
   logic init_done;
   logic init_done_q;
 

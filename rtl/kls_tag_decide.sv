@@ -439,6 +439,13 @@ module kls_tag_decide #(
       s4_d.event_way = entry_way;
     end
 
+    // Report a read served without allocation
+    if (commit_lookup && no_alloc && read_op) begin
+      s4_d.event_valid = 1'b1;
+      s4_d.event_no_alloc = 1'b1;
+      s4_d.event_part = s3_q.op.part;
+    end
+
     if (touch) begin
       s4_d.row.repl = repl_next;
       s4_d.repl_we  = 1'b1;
@@ -460,7 +467,7 @@ module kls_tag_decide #(
     // Delete an invalid or uncorrectable entry at once, unless a fill already holds its way
     // Zeroing the entry ends the repeated ErrTagFatal reports of its set.
     if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid) begin
-      s4_d.row.tags[entry_way] = '0;
+      s4_d.row.tags[entry_way]  = '0;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;

@@ -80,6 +80,8 @@
     logic event_alloc; \
     logic event_deleted; \
     way_t event_way; \
+    logic event_no_alloc; \
+    part_t event_part; \
     logic tag_error; \
     kls_pkg::err_e tag_error_code; \
     way_t tag_error_way; \

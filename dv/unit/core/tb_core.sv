@@ -85,10 +85,11 @@ module tb_core;
   logic init_ready;
 
   // Maintenance port, idle in these cases
-  logic        maint_cmd_ready;
-  logic        maint_done_valid;
+  logic maint_cmd_ready;
+  logic maint_done_valid;
   logic [63:0] maint_done_data;
-  logic        maint_busy;
+  logic maint_busy;
+
   logic da_req;
   logic da_we;
   logic [SetWidth+WayWidth-1:0] da_row;
