@@ -623,8 +623,8 @@ module kls_tag_decide #(
   else $error("kls_tag_decide: way selection %b does not match way %0d", entry_select, s3_q.op.way);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_q.valid && !s3_q.init |-> victim_entry == row.tags[victim_way])
-  else $error("kls_tag_decide: victim entry is not the entry of way %0d", victim_way);
+      s3_q.valid && !s3_q.init |-> victim_entry == row.tags[evict_way])
+  else $error("kls_tag_decide: victim entry is not the entry of way %0d", evict_way);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       delete_lookup && commit && delete_hit |-> !held[s3_q.op.way])

@@ -202,6 +202,7 @@ class SliceState:
         self.where = {}
         self.occupancy = [0] * build.partitions
         self.deleted = set()
+        self.tag_fatal = set()
         self.init_done = False
         self.requests = {}
         self.queued = {}
@@ -356,6 +357,10 @@ class CacheModel:
     def add_deleted(self, slice_index, set_index, way):
         """Mark a tag entry deleted (the cache confirmed the deletion)."""
         self.slices[slice_index].deleted.add((set_index, way))
+
+    def remove_deleted(self, slice_index, set_index, way):
+        """Allow allocation of a tag entry again (the cache confirmed its restore)."""
+        self.slices[slice_index].deleted.discard((set_index, way))
 
     def expect_error(self, code, count=1):
         """Declare errors the testbench injects (ECC faults and the like)."""
@@ -993,6 +998,8 @@ class CacheModel:
             self._error_event(slice_index, event["err"])
             if event["err"] == Err.POOL_FATAL:
                 self._pool_fatal(slice_index, event["err_set"], event["err_way"])
+            if event["err"] == Err.TAG_FATAL:
+                state.tag_fatal.add((event["err_set"], event["err_way"]))
         elif kind == EventKind.ERROR:
             self._flag("payload", slice_index, None, "EvError with error code 0")
         if kind == EventKind.INIT_DONE:
@@ -1010,9 +1017,18 @@ class CacheModel:
             place = (event["set"], event["way"])
             state.deleted.add(place)
             old = state.entries.get(place)
-            if old is not None and old.valid:
-                self._remove(slice_index, place, old, event["tracker"])
+            if old is not None and old.valid and place in state.tag_fatal:
+                # An entry lost to an uncorrectable error keeps its occupancy and its pool entry
+                if state.where.get(old.line) == place:
+                    del state.where[old.line]
                 del state.entries[place]
+            elif old is not None and old.valid:
+                self._remove(slice_index, place, old, event["tracker"])
+                held = state.pool.get(old.payload) if old.mode == DirMode.POOL else None
+                if held is not None and held.line == old.line:
+                    del state.pool[old.payload]
+                del state.entries[place]
+            state.tag_fatal.discard(place)
 
     def _no_alloc_event(self, slice_index, event):
         """An EvNoAlloc of a core read names an open read of the line that the slice does not hold."""

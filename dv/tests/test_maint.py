@@ -1,0 +1,127 @@
+"""Maintenance commands on lines in use: deletion with flush, reads, restore"""
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from env import WAYS, CoreOp, Env, Traffic, line_in  # noqa: E402
+
+RS = CoreOp.READ_SHARED
+RU = CoreOp.READ_UNIQUE
+DONE_BIT = 62
+NOT_SERVED_BIT = 63
+TAG_VALID_BIT = 0
+TAG_DIRTY_BIT = 1
+TAG_SHIFT = 23
+TAG_BITS = 31
+TAG_DELETED_BIT = 55
+
+
+def way_of(env, line):
+    commits = [event for event in env.commit_log.get(line, []) if event.line_valid]
+    env.check(bool(commits), f"no EvCommit names line {line:#x}")
+    env.raise_errors()
+    return commits[-1].set, commits[-1].way
+
+
+def deleted(env, slice_index, set_index, way):
+    """The model's record of the EvDeleted events of a slice."""
+    return (set_index, way) in env.model.model.slices[slice_index].deleted
+
+
+def quiet(env):
+    open_txns = [txn for core in env.cores for txn in core.txns.values()]
+    return not open_txns and not env.ring and all(port.idle() and not port.by_tracker for port in env.ports)
+
+
+async def command(env, slice_index, name, set_index, way):
+    await env.regs.send_maintenance(slice_index, env.regs.addr(name), set_index, way)
+    response = await env.regs.collect_maintenance(slice_index)
+    env.log.info("%s set %d way %d: response %#018x", name, set_index, way, response)
+    env.check(not response >> NOT_SERVED_BIT & 1, f"{name} of set {set_index} way {way} not served")
+    env.check(response >> DONE_BIT & 1, f"{name} of set {set_index} way {way} answered without DONE")
+    return response
+
+
+@cocotb.test()
+async def delete_line_in_use(dut):
+    """A dirty line held by a core is invalidated in it, written to memory and deleted; its way stays unused."""
+    env = Env(dut, seed=81, name="delete_in_use")
+    env.directed()
+    await env.bring_up()
+    set_index = 77
+    line = line_in(0, set_index, 0)
+    others = [line_in(0, set_index, number) for number in range(1, 2 * WAYS)]
+    env.prefill([line, *others])
+
+    env.log.info("core 2 takes line %#x unique and writes it", line)
+    await env.run(2, RU, line)
+    await env.until(lambda: quiet(env), 2000, "the unique read to end")
+    _, way = way_of(env, line)
+    before = await command(env, 0, "KLS_MAINT_OP_READ_TAG", set_index, way)
+    env.check(before >> TAG_VALID_BIT & 1, "tag read of the line's way shows no valid line")
+    env.check((before >> TAG_SHIFT) & ((1 << TAG_BITS) - 1) == line >> 10,
+              f"tag read shows tag {(before >> TAG_SHIFT) & ((1 << TAG_BITS) - 1):#x}, line {line:#x}")
+
+    env.log.info("delete set %d way %d while core 2 holds the line", set_index, way)
+    await command(env, 0, "KLS_MAINT_OP_DELETE", set_index, way)
+    env.check(deleted(env, 0, set_index, way), "no EvDeleted for the deleted entry")
+    deleted_at = env.cycle
+    env.check(not env.model.model.dir_state(line).present, "deleted line still present on the event port")
+
+    after = await command(env, 0, "KLS_MAINT_OP_READ_TAG", set_index, way)
+    env.check(not after >> TAG_VALID_BIT & 1, "deleted entry reads as valid")
+    env.check(after >> TAG_DELETED_BIT & 1, "deleted entry reads without its map bit")
+    row = await command(env, 0, "KLS_MAINT_OP_READ_MAP", set_index, 0)
+    env.check(row >> way & 1, f"map row {row & 0xFFFF:#x} lacks way {way}")
+
+    env.log.info("the line comes back in another way, and the set never uses way %d", way)
+    txns = [env.request(number % 8, RS, other) for number, other in enumerate(others)]
+    txns.append(env.request(3, RS, line))
+    await env.wait(txns)
+    later = {event.way for other in [line, *others] for event in env.commit_log.get(other, [])
+             if event.line_valid and event.cycle > deleted_at}
+    env.log.info("ways written after the deletion: %s", sorted(later))
+    env.check(way not in later, f"deleted way {way} allocated again")
+    env.check(len(later) == WAYS - 1, f"{len(later)} ways used after the deletion, {WAYS - 1} expected")
+
+    env.log.info("restore set %d way %d", set_index, way)
+    await command(env, 0, "KLS_MAINT_OP_RESTORE", set_index, way)
+    env.model.call("remove_deleted", 0, set_index, way)
+    row = await command(env, 0, "KLS_MAINT_OP_READ_MAP", set_index, 0)
+    env.check(not row >> way & 1, f"map row {row & 0xFFFF:#x} still has way {way} after the restore")
+    await env.finish()
+
+
+@cocotb.test()
+async def delete_under_traffic(dut):
+    """Ways of two busy sets are deleted and restored one after another under random traffic."""
+    env = Env(dut, seed=82, name="delete_traffic")
+    await env.bring_up()
+    sets = (120, 121)
+    lines = [line_in(slice_index, set_index, number)
+             for slice_index in (0, 1) for set_index in sets for number in range(12)]
+    env.prefill(lines)
+    env.traffic = Traffic(lines, activity=0.3, unique=0.4)
+    await env.cycles(500)
+    for round_number in range(2):
+        for way in range(WAYS // 2):
+            for slice_index in (0, 1):
+                set_index = sets[(way + round_number) % 2]
+                await command(env, slice_index, "KLS_MAINT_OP_DELETE", set_index, way)
+                env.check(deleted(env, slice_index, set_index, way),
+                          f"no EvDeleted for slice {slice_index} set {set_index} way {way}")
+                env.raise_errors()
+            await env.cycles(100)
+        env.log.info("round %d: %d requests completed", round_number, sum(core.completed for core in env.cores))
+        await env.cycles(1000)
+        for way in range(WAYS // 2):
+            for slice_index in (0, 1):
+                set_index = sets[(way + round_number) % 2]
+                await command(env, slice_index, "KLS_MAINT_OP_RESTORE", set_index, way)
+                env.model.call("remove_deleted", slice_index, set_index, way)
+        await env.cycles(500)
+    await env.finish()
