@@ -216,6 +216,8 @@ module kls_core #(
   logic       maint_admit_ready;
   logic       maint_flushed;
   logic       maint_retired;
+  logic       scrub_hold_valid;
+  trk_t       scrub_hold_trk;
 
   assign maint_flushed = report_valid && report.tracker == trk_t'(MaintTracker) &&
       report.pass == kls_pkg::PassFill;
@@ -277,6 +279,8 @@ module kls_core #(
       .maint_admit_way_i  (maint_admit_way),
       .maint_admit_part_i (maint_admit_part),
       .maint_admit_ready_o(maint_admit_ready),
+      .retire_hold_valid_i(scrub_hold_valid),
+      .retire_hold_trk_i  (scrub_hold_trk),
       .issue_valid_o      (issue_valid),
       .issue_o            (issue),
       .issue_ready_i      (issue_ready),
@@ -364,6 +368,8 @@ module kls_core #(
       .maint_map_fatal_o (maint_map_fatal),
       .maint_held_o      (maint_held),
       .maint_deleted_o   (maint_deleted),
+      .scrub_hold_valid_o(scrub_hold_valid),
+      .scrub_hold_trk_o  (scrub_hold_trk),
       .issue_valid_i     (issue_valid),
       .issue_i           (issue),
       .issue_ready_o     (issue_ready),

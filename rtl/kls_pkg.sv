@@ -180,7 +180,8 @@ package kls_pkg;
     PassFill     = 3'd1,
     PassComplete = 3'd2,
     PassInit     = 3'd3,
-    PassMaint    = 3'd4
+    PassMaint    = 3'd4,
+    PassScrub    = 3'd5
   } pass_e;
 
   // Resources an operation can sleep on

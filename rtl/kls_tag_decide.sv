@@ -99,6 +99,14 @@ module kls_tag_decide #(
   assign delete_lookup = lookup && s3_q.op.op == kls_pkg::ReqDelete;
   assign delete_fill = fill && s3_q.op.op == kls_pkg::ReqDelete;
 
+  // Scrub pass: write back a corrected line and poison the beats that could not be corrected
+  // The beats ride in the low bits of the transaction id, as the map pass's command does.
+  logic    scrub;
+  poison_t scrub_poison;
+
+  assign scrub = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassScrub;
+  assign scrub_poison = poison_t'(s3_q.op.txn);
+
   assign ahead = s4_q.valid && s4_q.write && s3_q.same_set_ahead;
   assign row = ahead ? s4_q.row : s3_q.row;
   assign hits = ahead ? s3_q.hits_ahead : s3_q.hits;
@@ -450,6 +458,16 @@ module kls_tag_decide #(
       s4_d.row.repl = repl_next;
       s4_d.repl_we  = 1'b1;
     end
+
+    // Rewrite the line that a hit read corrected, unless it left the way
+    if (scrub && entry.valid) begin
+      s4_d.row.tags[entry_way].poison = entry.poison | scrub_poison;
+      s4_d.tag_we |= way_bit;
+      s4_d.da_req = 1'b1;
+      s4_d.da_we  = 1'b1;
+      s4_d.da_way = entry_way;
+    end
+    s4_d.scrub = scrub;
 
     // Set or clear the map bit, rewriting a row that cannot be corrected
     s4_d.maint = maint;

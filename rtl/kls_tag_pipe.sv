@@ -35,6 +35,10 @@ module kls_tag_pipe #(
     output logic                       maint_held_o,
     output logic                       maint_deleted_o,
 
+    // Tracker whose read waits for its scrub write
+    output logic                                   scrub_hold_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] scrub_hold_trk_o,
+
     // Passes from the trackers
     input  logic        issue_valid_i,
     input  issue_port_t issue_i,
@@ -253,21 +257,46 @@ module kls_tag_pipe #(
   assign pw_done_mask = pw_done_valid_i ? (pw_vec_t'(1) << pw_done_idx_i) : '0;
 
   // S0: pick the operation and read the arrays
-  // A map pass goes ahead of the trackers, which can wait a cycle.
+  logic    scrub_pending_q;
+  logic    scrub_sent_q;
+  trk_t    scrub_trk_q;
+  set_t    scrub_set_q;
+  way_t    scrub_way_q;
+  poison_t scrub_poison_q;
+  line_t   scrub_line_q;
+  logic    scrub_take;
+
+  // A scrub or map pass goes ahead of the trackers, which can wait a cycle.
   issue_t maint_pass;
+  logic   scrub_issue;
+  issue_t scrub_pass;
 
   assign maint_pass = issue_t'(maint_pass_i);
   assign init_ready_o = init_valid_i;
-  assign maint_ready_o = !init_valid_i;
-  assign issue_ready_o = !init_valid_i && !maint_valid_i;
+  assign scrub_issue = scrub_pending_q && !scrub_sent_q && !init_valid_i;
+  assign maint_ready_o = !init_valid_i && !scrub_issue;
+  assign issue_ready_o = !init_valid_i && !scrub_issue && !maint_valid_i;
+
+  always_comb begin
+    scrub_pass = '0;
+    scrub_pass.tracker = scrub_trk_q;
+    scrub_pass.pass = kls_pkg::PassScrub;
+    scrub_pass.op = kls_pkg::ReqDelete;
+    scrub_pass.addr = line_addr_t'(scrub_set_q);
+    scrub_pass.way = scrub_way_q;
+    scrub_pass.txn = txn_t'(scrub_poison_q);
+  end
 
   always_comb begin
     s1_d = '0;
-    s1_d.valid = init_valid_i || maint_valid_i || issue_valid_i;
+    s1_d.valid = init_valid_i || scrub_issue || maint_valid_i || issue_valid_i;
     s1_d.init = init_valid_i;
     if (init_valid_i) begin
       s1_d.set = init_set_i;
       s1_d.op.pass = kls_pkg::PassInit;
+    end else if (scrub_issue) begin
+      s1_d.op  = scrub_pass;
+      s1_d.set = scrub_set_q;
     end else if (maint_valid_i) begin
       s1_d.op  = maint_pass;
       s1_d.set = maint_pass.addr[SetWidth-1:0];
@@ -551,7 +580,7 @@ module kls_tag_pipe #(
   assign da_req_o = s4_q.valid && s4_q.da_req;
   assign da_we_o = s4_q.da_we;
   assign da_row_o = {s4_q.set, s4_q.da_way};
-  assign da_wdata_o = s4_line_q;
+  assign da_wdata_o = s4_q.scrub ? scrub_line_q : s4_line_q;
 
   assign mem_rd_valid_o = s4_q.valid && s4_q.mem_read;
   assign mem_rd_trk_o = s4_q.op.tracker;
@@ -585,7 +614,7 @@ module kls_tag_pipe #(
   // Count the late snoops that hold a slot but are not sent yet
   assign snp_held_o = 2'(s4_q.valid && s4_q.victim_pool) + 2'(s5_q.valid && s5_q.victim_pool);
 
-  assign report_valid_o = s4_q.valid && !s4_q.init && !s4_q.maint;
+  assign report_valid_o = s4_q.valid && !s4_q.init && !s4_q.maint && !s4_q.scrub;
 
   // Show a map pass its entry and row
   assign maint_rd_valid_o = s4_q.valid && s4_q.maint;
@@ -717,8 +746,49 @@ module kls_tag_pipe #(
   assign wb_fill_data_o = da_rdata_i;
   assign wb_fill_poison_o = da_uncorrectable_i | s5_q.victim_poison;
 
-  assign s5_valid_o = s5_q.valid && s5_q.commit && s5_q.op.pass != kls_pkg::PassMaint;
+  assign s5_valid_o = s5_q.valid && s5_q.commit &&
+      !(s5_q.op.pass inside {kls_pkg::PassMaint, kls_pkg::PassScrub});
   assign s5_trk_o = s5_q.op.tracker;
+
+  // Keep a hit line that needed correction until its scrub pass writes it at S4
+  // One line is kept at a time. An error found while one waits is reported but not written back.
+  assign scrub_take = s5_q.valid && s5_q.da_read && s5_q.data_rsp && !s5_q.from_buffer &&
+      (da_corrected_i || da_uncorrectable_i != '0) && !scrub_pending_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_pending_q <= 1'b0;
+      scrub_sent_q    <= 1'b0;
+      scrub_trk_q     <= '0;
+      scrub_set_q     <= '0;
+      scrub_way_q     <= '0;
+      scrub_poison_q  <= '0;
+    end else begin
+      if (scrub_take) begin
+        scrub_pending_q <= 1'b1;
+        scrub_trk_q     <= s5_q.op.tracker;
+        scrub_set_q     <= s5_q.set;
+        scrub_way_q     <= s5_q.da_way;
+        scrub_poison_q  <= da_uncorrectable_i;
+      end
+      if (scrub_issue) begin
+        scrub_sent_q <= 1'b1;
+      end
+      if (s4_q.valid && s4_q.scrub) begin
+        scrub_pending_q <= 1'b0;
+        scrub_sent_q    <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scrub_take) begin
+      scrub_line_q <= da_rdata_i;
+    end
+  end
+
+  assign scrub_hold_valid_o = scrub_pending_q;
+  assign scrub_hold_trk_o = scrub_trk_q;
 
   // Report tag and data errors of the pass at S5
   assign tag_error_valid_o = s5_q.valid && s5_q.tag_error;

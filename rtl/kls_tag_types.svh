@@ -100,6 +100,7 @@
     way_t pool_error_way; \
     logic maint; \
     logic maint_held; \
+    logic scrub; \
   } s4_t;
 
 `endif

@@ -28,6 +28,10 @@ module kls_tracker #(
     input  logic [     kls_pkg::part_width(Cfg)-1:0] maint_admit_part_i,
     output logic                                     maint_admit_ready_o,
 
+    // Read whose corrected line is not yet written back
+    input logic                                   retire_hold_valid_i,
+    input logic [kls_pkg::tracker_width(Cfg)-1:0] retire_hold_trk_i,
+
     // Passes to the tag pipeline
     output logic        issue_valid_o,
     output issue_port_t issue_o,
@@ -204,7 +208,8 @@ module kls_tracker #(
       retire_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait && !trk_q[index].mem_wait &&
           !trk_q[index].snoop_wait && !trk_q[index].fill && !trk_q[index].complete && !trk_q[index].compack &&
           !trk_q[index].miss && !trk_q[index].s5_wait && !trk_q[index].pull && !trk_q[index].wdata_wait &&
-          !trk_q[index].victim_wb && !trk_q[index].other_wb;
+          !trk_q[index].victim_wb && !trk_q[index].other_wb &&
+          !(retire_hold_valid_i && retire_hold_trk_i == trk_t'(index));
     end
   end
 

@@ -11,6 +11,7 @@ from cocotb.triggers import ReadOnly, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbMaster
 
 from .build import (
+    BEATS,
     CLOCK_NS,
     CORES,
     PARTITIONS,
@@ -19,6 +20,7 @@ from .build import (
     LINE_SHIFT,
     SLICES,
     CoreOp,
+    beat_of,
 )
 from .checkers import Golden, Holders, ModelBridge
 from .core import CoreModel, Txn
@@ -374,9 +376,12 @@ class Env:
                 await self.wait(pending)
                 pending = []
         await self.wait(pending)
+        # Poisoned beats carry no value to compare
         for core in self.cores:
-            for line, (state, data, _) in core.lines.items():
-                self.check(data == self.golden.value(line),
+            for line, (state, data, poison) in core.lines.items():
+                newest = self.golden.value(line)
+                self.check(all(beat_of(data, beat) == beat_of(newest, beat)
+                               for beat in range(BEATS) if not (poison >> beat) & 1),
                            f"core {core.index} holds line {line:#x} in {state} with a value that is not the newest")
 
     async def finish(self, sweep=True):

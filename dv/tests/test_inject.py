@@ -114,3 +114,51 @@ async def inject_each_array(dut):
     await expect_report(env, 1, Err.MAP_CORRECTED, map_set, None, "a flipped map bit")
 
     await env.finish()
+
+
+@cocotb.test()
+async def inject_uncorrectable(dut):
+    """Two flipped bits: a tag entry is deleted at once, a data beat stays poisoned after one report."""
+    env = Env(dut, seed=72, name="inject_fatal")
+    env.directed()
+    await env.bring_up()
+    tag_line = line_in(0, 50, 0)
+    data_line = line_in(1, 51, 0)
+    env.prefill([tag_line, data_line])
+
+    env.log.info("build %s: uncorrectable tag entry of a clean line no core holds", BUILD)
+    await env.run(0, RS, tag_line)
+    await env.run(0, EV, tag_line)
+    await settle(env)
+    set_index, way = way_of(env, tag_line)
+    env.model.model.expect_error(Err.TAG_FATAL, 4)
+    await flip(env, lambda: flip_tag(dut, 0, set_index, way, bits=2))
+    await env.run(1, RS, line_in(0, 50, 1))
+    await expect_report(env, 0, Err.TAG_FATAL, set_index, way, "two flipped tag bits")
+    await env.until(lambda: (set_index, way) in env.model.model.slices[0].deleted, 200,
+                    "EvDeleted of the uncorrectable entry")
+    reports = len([event for event in env.ports[0].error_events if event.err == Err.TAG_FATAL])
+    env.log.info("%d ErrTagFatal reports before the deletion", reports)
+    txn = await env.run(2, RS, tag_line)
+    env.check(txn.poison == 0, f"poison {txn.poison:#x} on a line read again from memory")
+    await settle(env)
+    _, new_way = way_of(env, tag_line)
+    env.check(new_way != way, f"line placed again in deleted way {way}")
+
+    env.log.info("uncorrectable data word in beat 1")
+    await env.run(0, RS, data_line)
+    await env.run(0, EV, data_line)
+    await settle(env)
+    set_index, way = way_of(env, data_line)
+    env.model.model.expect_error(Err.DATA_POISONED)
+    env.expected_poison[data_line] = 0b0010
+    await flip(env, lambda: flip_data(dut, 1, set_index, way, beat=1, word=3, bits=2))
+    env.model.model.golden.poison(data_line, 0b0010)
+    txn = await env.run(1, RS, data_line)
+    env.check(txn.poison == 0b0010, f"poison {txn.poison:#x} after two flipped bits in beat 1, 0x2 expected")
+    await expect_report(env, 1, Err.DATA_POISONED, set_index, way, "two flipped data bits")
+    await env.run(1, EV, data_line)
+    await settle(env)
+    again = await env.run(3, RS, data_line)
+    env.check(again.poison == 0b0010, f"poison {again.poison:#x} on the next read, 0x2 expected")
+    await env.finish()

@@ -879,6 +879,11 @@ module tb_core;
     line_addr_t  old_line;
     bit          found;
     row = record.set * Ways + record.way;
+
+    // Skip a read served without allocation, which changes no tag entry
+    if (record.kind == kls_pkg::EvNoAlloc) begin
+      return;
+    end
     events_seen++;
 
     // Follow a deletion: the entry is invalid after it
