@@ -38,6 +38,12 @@ module kls_core #(
     output logic                [63:0] maint_done_data_o,
     output logic                       maint_busy_o,
 
+    // Deletions asked for by the suspect table
+    input  logic                               suspect_valid_i,
+    input  logic [kls_pkg::set_width(Cfg)-1:0] suspect_set_i,
+    input  logic [kls_pkg::way_width(Cfg)-1:0] suspect_way_i,
+    output logic                               suspect_ready_o,
+
     // Data array
     output logic                                                       da_req_o,
     output logic                                                       da_we_o,
@@ -223,6 +229,13 @@ module kls_core #(
       report.pass == kls_pkg::PassFill;
   assign maint_retired = retire_valid && retire_trk == trk_t'(MaintTracker);
 
+  // Delete an uncorrectable tag entry ahead of a suspect, which waits
+  logic fatal_delete;
+  logic del_ready;
+
+  assign fatal_delete = tag_error_valid_o && tag_error_o == kls_pkg::ErrTagFatal;
+  assign suspect_ready_o = del_ready && !fatal_delete;
+
   kls_maint #(
       .Cfg         (Cfg),
       .issue_port_t(issue_t),
@@ -235,9 +248,10 @@ module kls_core #(
       .cmd_ready_o       (maint_cmd_ready_o),
       .done_valid_o      (maint_done_valid_o),
       .done_data_o       (maint_done_data_o),
-      .del_valid_i       (tag_error_valid_o && tag_error_o == kls_pkg::ErrTagFatal),
-      .del_set_i         (error_set_o),
-      .del_way_i         (tag_error_way_o),
+      .del_valid_i       (fatal_delete || suspect_valid_i),
+      .del_set_i         (fatal_delete ? error_set_o : suspect_set_i),
+      .del_way_i         (fatal_delete ? tag_error_way_o : suspect_way_i),
+      .del_ready_o       (del_ready),
       .pass_valid_o      (maint_pass_valid),
       .pass_o            (maint_pass),
       .pass_ready_i      (maint_pass_ready),

@@ -102,6 +102,9 @@ module kls_llc #(
   logic [Slices-1:0] maint_ready;
   logic [Slices-1:0] maint_rsp_valid;
   logic [Slices-1:0][63:0] maint_rsp_data;
+  logic [3:0] suspect_index;
+  logic [Slices-1:0][31:0] suspect_entry;
+  logic [Slices-1:0][15:0] suspect_drops;
   logic [Slices-1:0][kls_pkg::ErrDropWidth-1:0] error_dropped;
 
   // Synchronize reset release
@@ -142,7 +145,10 @@ module kls_llc #(
       .maint_cmd_o      (maint_cmd),
       .maint_ready_i    (maint_ready),
       .maint_rsp_valid_i(maint_rsp_valid),
-      .maint_rsp_data_i (maint_rsp_data)
+      .maint_rsp_data_i (maint_rsp_data),
+      .suspect_index_o  (suspect_index),
+      .suspect_entry_i  (suspect_entry),
+      .suspect_drops_i  (suspect_drops)
   );
 
   // Slices
@@ -179,6 +185,9 @@ module kls_llc #(
         .maint_ready_o     (maint_ready[slice]),
         .maint_rsp_valid_o (maint_rsp_valid[slice]),
         .maint_rsp_data_o  (maint_rsp_data[slice]),
+        .suspect_index_i   (suspect_index),
+        .suspect_entry_o   (suspect_entry[slice]),
+        .suspect_drops_o   (suspect_drops[slice]),
         .core_req_valid_i  (core_req_valid_i[slice]),
         .core_req_i        (core_req_i[slice]),
         .core_req_ready_o  (core_req_ready_o[slice]),

@@ -28,6 +28,7 @@ rtl/kls_mem_port.sv
 rtl/kls_directory.sv
 rtl/kls_rsp_out.sv
 rtl/kls_delete.sv
+rtl/kls_suspect.sv
 rtl/kls_regs_events.sv
 rtl/kls_regs.sv
 rtl/kls_err_queue.sv

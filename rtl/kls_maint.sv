@@ -20,9 +20,10 @@ module kls_maint #(
     output logic                [63:0] done_data_o,
 
     // Deletions requested inside the slice, answered by no response
-    input logic                del_valid_i,
-    input logic [SetWidth-1:0] del_set_i,
-    input logic [WayWidth-1:0] del_way_i,
+    input  logic                del_valid_i,
+    input  logic [SetWidth-1:0] del_set_i,
+    input  logic [WayWidth-1:0] del_way_i,
+    output logic                del_ready_o,
 
     // Map pass into S0 and its view of the entry at S4
     output logic                       pass_valid_o,
@@ -155,6 +156,8 @@ module kls_maint #(
       del_last_valid_q <= 1'b0;
     end
   end
+
+  assign del_ready_o = del_push_ready;
 
   // Take register commands ahead of internal deletions
   assign cmd_ready_o = state_q == MaintIdle;

@@ -41,7 +41,12 @@ module kls_regs #(
     output kls_pkg::maint_cmd_t                        maint_cmd_o,
     input  logic                [Cfg.slices-1:0]       maint_ready_i,
     input  logic                [Cfg.slices-1:0]       maint_rsp_valid_i,
-    input  logic                [Cfg.slices-1:0][63:0] maint_rsp_data_i
+    input  logic                [Cfg.slices-1:0][63:0] maint_rsp_data_i,
+
+    // Suspect tables
+    output logic [3:0] suspect_index_o,
+    input logic [Cfg.slices-1:0][31:0] suspect_entry_i,
+    input logic [Cfg.slices-1:0][15:0] suspect_drops_i
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -85,6 +90,8 @@ module kls_regs #(
     RegSliceRspLow,
     RegSliceRspHigh,
     RegSliceMaintStatus,
+    RegSliceSuspectOverflow,
+    RegSliceSuspect,
     RegOccupancy,
     RegPoolUsed,
     RegHits,
@@ -267,7 +274,8 @@ module kls_regs #(
           12'h010: decode.kind = RegSliceRspLow;
           12'h014: decode.kind = RegSliceRspHigh;
           12'h018: decode.kind = RegSliceMaintStatus;
-          default: decode.kind = RegNone;
+          12'h01C: decode.kind = RegSliceSuspectOverflow;
+          default: decode.kind = (local_offset[11:6] == 6'h01) ? RegSliceSuspect : RegNone;
         endcase
       end else if (counter_offset < 12'(Partitions << PartStrideBits)) begin
         decode.part = part_t'(counter_offset[PartStrideBits+:PartWidth]);
@@ -282,6 +290,9 @@ module kls_regs #(
       end
     end
   end
+
+  // Address the suspect entry of the access, in every slice
+  assign suspect_index_o = apb_paddr_i[5:2];
 
   // Refuse unmapped addresses and maintenance writes that cannot be taken
   // A command register write is refused while a command waits, and a go is refused unless the
@@ -359,6 +370,8 @@ module kls_regs #(
         read_image[0] = rsp_valid[decode.slice];
         read_image[RspCountLsb+:RspCountWidth] = rsp_count[decode.slice];
       end
+      RegSliceSuspectOverflow: read_image[15:0] = suspect_drops_i[decode.slice];
+      RegSliceSuspect: read_image = suspect_entry_i[decode.slice];
       RegOccupancy: read_image[15:0] = occupancy_i[decode.slice][decode.part];
       RegPoolUsed: read_image[10:0] = pool_used_i[decode.slice][decode.part];
       RegHits: read_image = hits[decode.slice][decode.part];

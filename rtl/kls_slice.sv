@@ -36,6 +36,11 @@ module kls_slice #(
     output logic                                           maint_rsp_valid_o,
     output logic                [              63:0]       maint_rsp_data_o,
 
+    // Suspect table
+    input  logic [ 3:0] suspect_index_i,
+    output logic [31:0] suspect_entry_o,
+    output logic [15:0] suspect_drops_o,
+
     // Core channels
     input  logic                             core_req_valid_i,
     input  core_req_t                        core_req_i,
@@ -117,6 +122,26 @@ module kls_slice #(
   logic maint_done_valid;
   logic [63:0] maint_done_data;
   logic maint_busy;
+
+  // Suspect table and its deletion requests
+  logic suspect_full_q;
+  set_t suspect_full_set_q;
+  way_t suspect_full_way_q;
+  logic suspect_del_ready;
+  kls_pkg::err_e ingress_code;
+  set_t ingress_set;
+  way_t ingress_way;
+  logic suspect_valid;
+  logic suspect_del_valid;
+  set_t suspect_del_set;
+  way_t suspect_del_way;
+  logic suspect_overflow;
+  logic suspect_entry_valid;
+  set_t suspect_entry_set;
+  way_t suspect_entry_way;
+  logic [1:0] suspect_entry_count;
+  logic suspect_entry_requested;
+  logic [4:0] suspect_entry_stamp;
 
   logic init_done;
   logic init_done_q;
@@ -334,6 +359,10 @@ module kls_slice #(
       .maint_done_valid_o (maint_done_valid),
       .maint_done_data_o  (maint_done_data),
       .maint_busy_o       (maint_busy),
+      .suspect_valid_i    (suspect_del_valid),
+      .suspect_set_i      (suspect_del_set),
+      .suspect_way_i      (suspect_del_way),
+      .suspect_ready_o    (suspect_del_ready),
       .da_req_o           (da_req),
       .da_we_o            (da_we),
       .da_row_o           (da_row),
@@ -719,7 +748,7 @@ module kls_slice #(
 
   assign error_valid = {
     pool_error_valid,
-    ingress_error_valid,
+    ingress_error_valid || suspect_full_q,
     mem_error_valid,
     dir_error_valid,
     ack_error_valid,
@@ -729,7 +758,7 @@ module kls_slice #(
   };
   assign error_report = {
     error_report_t'{code: pool_error, set: pool_error_set, way: pool_error_way},
-    error_report_t'{code: ingress_error, set: '0, way: '0},
+    error_report_t'{code: ingress_code, set: ingress_set, way: ingress_way},
     error_report_t'{code: mem_error, set: '0, way: '0},
     error_report_t'{code: dir_error, set: '0, way: '0},
     error_report_t'{code: ack_error, set: '0, way: '0},
@@ -751,6 +780,75 @@ module kls_slice #(
       .report_o      (queued_error),
       .dropped_o     (error_dropped_o)
   );
+
+  // Record corrected tag, data and pool errors in the suspect table, as the queue sends them
+  assign suspect_valid = queued_error_valid && queued_error.code inside
+      {kls_pkg::ErrTagCorrected, kls_pkg::ErrDataCorrected, kls_pkg::ErrPoolCorrected};
+
+  kls_suspect #(
+      .Cfg(Cfg)
+  ) u_suspect (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .err_valid_i     (suspect_valid),
+      .err_set_i       (queued_error.set),
+      .err_way_i       (queued_error.way),
+      .del_valid_o     (suspect_del_valid),
+      .del_set_o       (suspect_del_set),
+      .del_way_o       (suspect_del_way),
+      .del_ready_i     (suspect_del_ready),
+      .overflow_o      (suspect_overflow),
+      .overflow_count_o(suspect_drops_o),
+      .read_index_i    (suspect_index_i[kls_pkg::clog2_min1(Cfg.suspect_entries)-1:0]),
+      .read_valid_o    (suspect_entry_valid),
+      .read_set_o      (suspect_entry_set),
+      .read_way_o      (suspect_entry_way),
+      .read_count_o    (suspect_entry_count),
+      .read_requested_o(suspect_entry_requested),
+      .read_stamp_o    (suspect_entry_stamp)
+  );
+
+  always_comb begin
+    suspect_entry_o = '0;
+    suspect_entry_o[9:0] = 10'(suspect_entry_set);
+    suspect_entry_o[19:16] = 4'(suspect_entry_way);
+    suspect_entry_o[25:24] = suspect_entry_count;
+    suspect_entry_o[31] = suspect_entry_valid;
+  end
+
+  // Log a dropped error as ErrSuspectFull in the ingress slot of the queue
+  // Ingress errors are rare, so the report waits in a register while one is queued.
+  set_t suspect_drop_set_q;
+  way_t suspect_drop_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      suspect_full_q     <= 1'b0;
+      suspect_full_set_q <= '0;
+      suspect_full_way_q <= '0;
+      suspect_drop_set_q <= '0;
+      suspect_drop_way_q <= '0;
+    end else begin
+      if (suspect_valid) begin
+        suspect_drop_set_q <= queued_error.set;
+        suspect_drop_way_q <= queued_error.way;
+      end
+      if (suspect_overflow) begin
+        suspect_full_q     <= 1'b1;
+        suspect_full_set_q <= suspect_drop_set_q;
+        suspect_full_way_q <= suspect_drop_way_q;
+      end else if (!ingress_error_valid) begin
+        suspect_full_q <= 1'b0;
+      end
+    end
+  end
+
+  assign ingress_code = ingress_error_valid ? ingress_error : kls_pkg::ErrSuspectFull;
+  assign ingress_set  = ingress_error_valid ? '0 : suspect_full_set_q;
+  assign ingress_way  = ingress_error_valid ? '0 : suspect_full_way_q;
+
+  logic unused_suspect;
+  assign unused_suspect = ^{suspect_entry_requested, suspect_entry_stamp, suspect_index_i};
 
   // Merge the oldest error and the commits into the event port
   event_t event_d;

@@ -4,10 +4,12 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from env import WAYS, CoreOp, Env, Traffic, line_in  # noqa: E402
+from env import WAYS, CoreOp, Env, Err, Traffic, line_in  # noqa: E402
+from env.inject import flip_tag  # noqa: E402
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -124,4 +126,74 @@ async def delete_under_traffic(dut):
                 await command(env, slice_index, "KLS_MAINT_OP_RESTORE", set_index, way)
                 env.model.call("remove_deleted", slice_index, set_index, way)
         await env.cycles(500)
+    await env.finish()
+
+
+async def flip_between_edges(env, action):
+    await FallingEdge(env.dut.clk)
+    action()
+    await env.cycles(1)
+
+
+async def suspect_word(env, slice_index, entry):
+    return await env.regs.read(env.regs.addr("KLS_SLICE_SUSPECT", slice_index, entry))
+
+
+@cocotb.test()
+async def suspect_deletes_third_error(dut):
+    """The third corrected error on one tag entry deletes it; the table shows the first two."""
+    env = Env(dut, seed=83, name="suspect")
+    env.directed()
+    await env.bring_up()
+    set_index = 200
+    line = line_in(1, set_index, 0)
+    env.prefill([line])
+    await env.run(0, RS, line)
+    await env.run(0, CoreOp.EVICT, line)
+    _, way = way_of(env, line)
+    for count in range(1, 4):
+        env.model.model.expect_error(Err.TAG_CORRECTED)
+        await flip_between_edges(env, lambda: flip_tag(dut, 1, set_index, way))
+        await env.run(count, RS, line)
+        await env.run(count, CoreOp.EVICT, line)
+        await env.until(lambda: len([event for event in env.ports[1].error_events
+                                     if event.err == Err.TAG_CORRECTED]) >= count, 200,
+                        f"corrected error {count}")
+        if count < 3:
+            word = await suspect_word(env, 1, 0)
+            env.log.info("after error %d: SLICE_SUSPECT 0 reads %#010x", count, word)
+            env.check(word >> 31 & 1 and word & 0x3FF == set_index and (word >> 16) & 0xF == way
+                      and (word >> 24) & 3 == count,
+                      f"SLICE_SUSPECT 0 reads {word:#010x} after {count} errors on set {set_index} way {way}")
+    await env.until(lambda: deleted(env, 1, set_index, way), 500, "deletion after the third error")
+    word = await suspect_word(env, 1, 0)
+    env.check(not word >> 31 & 1, f"SLICE_SUSPECT 0 reads {word:#010x} after the deletion, not free")
+    txn = await env.run(5, RS, line)
+    env.check(not txn.no_alloc, "line not placed again in another way")
+    await env.finish()
+
+
+@cocotb.test()
+async def suspect_table_full(dut):
+    """A seventeenth entry finds the table full: ErrSuspectFull and one overflow count."""
+    env = Env(dut, seed=84, name="suspect_full")
+    env.directed()
+    await env.bring_up()
+    sets = range(300, 317)
+    lines = [line_in(0, set_index, 0) for set_index in sets]
+    env.prefill(lines)
+    env.model.model.expect_error(Err.SUSPECT_FULL)
+    for set_index, line in zip(sets, lines):
+        env.model.model.expect_error(Err.TAG_CORRECTED)
+        await flip_between_edges(env, lambda set_index=set_index: flip_tag(dut, 0, set_index, 5))
+        await env.run(0, RS, line)
+    await env.until(lambda: [event for event in env.ports[0].error_events if event.err == Err.SUSPECT_FULL],
+                    500, "ErrSuspectFull")
+    overflow = await env.regs.read(env.regs.addr("KLS_SLICE_SUSPECT_OVERFLOW", 0))
+    env.log.info("SLICE_SUSPECT_OVERFLOW reads %d", overflow)
+    env.check(overflow == 1, f"SLICE_SUSPECT_OVERFLOW reads {overflow}, 1 expected")
+    live = [await suspect_word(env, 0, entry) for entry in range(16)]
+    env.check(all(word >> 31 & 1 for word in live), "a table entry is free after sixteen errors")
+    env.check(sorted(word & 0x3FF for word in live) == list(sets[:16]),
+              f"table holds sets {sorted(word & 0x3FF for word in live)}")
     await env.finish()

@@ -74,6 +74,18 @@ module tb_regs #(
   logic                [Slices-1:0]                       maint_rsp_valid;
   logic                [Slices-1:0][          63:0]       maint_rsp_data;
 
+  // Suspect tables, read through the entry index the block drives
+  logic                [       3:0]                       suspect_index;
+  logic                [Slices-1:0][          31:0]       suspect_entry;
+  logic                [Slices-1:0][          15:0]       suspect_drops;
+  logic                [      31:0]                       suspect_words   [    Slices] [16];
+
+  always_comb begin
+    for (int slice = 0; slice < Slices; slice++) begin
+      suspect_entry[slice] = suspect_words[slice][suspect_index];
+    end
+  end
+
   kls_regs #(
       .Cfg       (Cfg),
       .event_t   (event_t),
@@ -104,7 +116,10 @@ module tb_regs #(
       .maint_cmd_o      (maint_cmd),
       .maint_ready_i    (maint_ready),
       .maint_rsp_valid_i(maint_rsp_valid),
-      .maint_rsp_data_i (maint_rsp_data)
+      .maint_rsp_data_i (maint_rsp_data),
+      .suspect_index_o  (suspect_index),
+      .suspect_entry_i  (suspect_entry),
+      .suspect_drops_i  (suspect_drops)
   );
 
   // Check bookkeeping
@@ -208,6 +223,11 @@ module tb_regs #(
       add(base + 16'h010, $sformatf("SLICE%0d_MAINT_RSP_LO", slice), KindRo, '0, '0);
       add(base + 16'h014, $sformatf("SLICE%0d_MAINT_RSP_HI", slice), KindRo, '0, '0);
       add(base + 16'h018, $sformatf("SLICE%0d_MAINT_STATUS", slice), KindMaintStatus, '0, '0);
+      add(base + 16'h01C, $sformatf("SLICE%0d_SUSPECT_OVERFLOW", slice), KindLive, '0, '0);
+      for (int entry = 0; entry < 16; entry++) begin
+        add(base + 16'h040 + 16'(4 * entry), $sformatf("SLICE%0d_SUSPECT%0d", slice, entry),
+            KindLive, '0, '0);
+      end
       for (int part = 0; part < Partitions; part++) begin
         add(base + 16'h100 + 16'(32 * part) + 16'h00, $sformatf(
             "SLICE%0d_PART%0d_OCCUPANCY", slice, part), KindLive, '0, '0);
@@ -312,9 +332,15 @@ module tb_regs #(
     pwdata = '0;
     pstrb = '0;
     idle_inputs();
-    init_done  = '0;
-    occupancy  = '0;
-    pool_used  = '0;
+    init_done = '0;
+    occupancy = '0;
+    pool_used = '0;
+    suspect_drops = '0;
+    for (int slice = 0; slice < Slices; slice++) begin
+      for (int entry = 0; entry < 16; entry++) begin
+        suspect_words[slice][entry] = '0;
+      end
+    end
     slice_auto = 1'b0;
     for (int slice = 0; slice < Slices; slice++) begin
       rsp_queue[slice].delete();
@@ -471,6 +497,10 @@ module tb_regs #(
           occupancy[slice][part] = 16'($urandom);
           pool_used[slice][part] = 11'($urandom);
         end
+        suspect_drops[slice] = 16'($urandom);
+        for (int entry = 0; entry < 16; entry++) begin
+          suspect_words[slice][entry] = $urandom;
+        end
       end
       expect_read(16'h0014, 32'(init_done), "STATUS");
       for (int slice = 0; slice < Slices; slice++) begin
@@ -478,6 +508,12 @@ module tb_regs #(
         for (int part = 0; part < Partitions; part++) begin
           expect_read(counter_addr(slice, part, 0), 32'(occupancy[slice][part]), "OCCUPANCY");
           expect_read(counter_addr(slice, part, 4), 32'(pool_used[slice][part]), "POOL_USED");
+        end
+        expect_read(16'h101C + 16'(4096 * slice), 32'(suspect_drops[slice]),
+                    "SLICE_SUSPECT_OVERFLOW");
+        for (int entry = 0; entry < 16; entry++) begin
+          expect_read(16'h1040 + 16'(4096 * slice) + 16'(4 * entry), suspect_words[slice][entry],
+                      $sformatf("SLICE_SUSPECT %0d", entry));
         end
       end
     end
@@ -1008,9 +1044,15 @@ module tb_regs #(
     pwdata = '0;
     pstrb = '0;
     idle_inputs();
-    init_done  = '0;
-    occupancy  = '0;
-    pool_used  = '0;
+    init_done = '0;
+    occupancy = '0;
+    pool_used = '0;
+    suspect_drops = '0;
+    for (int slice = 0; slice < Slices; slice++) begin
+      for (int entry = 0; entry < 16; entry++) begin
+        suspect_words[slice][entry] = '0;
+      end
+    end
     slice_auto = 1'b0;
     slice_hold = 1'b0;
     case_reset_and_map();
