@@ -223,6 +223,10 @@ module kls_core #(
   logic       maint_flushed;
   logic       maint_retired;
   logic       scrub_hold_valid;
+  logic       maint_admit_evict;
+  logic       evict_valid;
+  set_t       evict_set;
+  way_mask_t  evict_ways;
   trk_t       scrub_hold_trk;
 
   assign maint_flushed = report_valid && report.tracker == trk_t'(MaintTracker) &&
@@ -252,6 +256,9 @@ module kls_core #(
       .del_set_i         (fatal_delete ? error_set_o : suspect_set_i),
       .del_way_i         (fatal_delete ? tag_error_way_o : suspect_way_i),
       .del_ready_o       (del_ready),
+      .evict_valid_i     (evict_valid),
+      .evict_set_i       (evict_set),
+      .evict_ways_i      (evict_ways),
       .pass_valid_o      (maint_pass_valid),
       .pass_o            (maint_pass),
       .pass_ready_i      (maint_pass_ready),
@@ -266,6 +273,7 @@ module kls_core #(
       .admit_addr_o      (maint_admit_addr),
       .admit_way_o       (maint_admit_way),
       .admit_part_o      (maint_admit_part),
+      .admit_evict_o     (maint_admit_evict),
       .admit_ready_i     (maint_admit_ready),
       .flushed_i         (maint_flushed),
       .retired_i         (maint_retired),
@@ -292,6 +300,7 @@ module kls_core #(
       .maint_admit_addr_i (maint_admit_addr),
       .maint_admit_way_i  (maint_admit_way),
       .maint_admit_part_i (maint_admit_part),
+      .maint_admit_evict_i(maint_admit_evict),
       .maint_admit_ready_o(maint_admit_ready),
       .retire_hold_valid_i(scrub_hold_valid),
       .retire_hold_trk_i  (scrub_hold_trk),
@@ -382,6 +391,9 @@ module kls_core #(
       .maint_map_fatal_o (maint_map_fatal),
       .maint_held_o      (maint_held),
       .maint_deleted_o   (maint_deleted),
+      .evict_valid_o     (evict_valid),
+      .evict_set_o       (evict_set),
+      .evict_ways_o      (evict_ways),
       .scrub_hold_valid_o(scrub_hold_valid),
       .scrub_hold_trk_o  (scrub_hold_trk),
       .issue_valid_i     (issue_valid),

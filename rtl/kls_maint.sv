@@ -25,6 +25,11 @@ module kls_maint #(
     input  logic [WayWidth-1:0] del_way_i,
     output logic                del_ready_o,
 
+    // Background eviction of own lines outside the mask, dropped while busy
+    input logic                evict_valid_i,
+    input logic [SetWidth-1:0] evict_set_i,
+    input logic [Cfg.ways-1:0] evict_ways_i,
+
     // Map pass into S0 and its view of the entry at S4
     output logic                       pass_valid_o,
     output issue_port_t                pass_o,
@@ -42,6 +47,7 @@ module kls_maint #(
     output logic [kls_pkg::line_addr_width(Cfg)-1:0] admit_addr_o,
     output logic [                     WayWidth-1:0] admit_way_o,
     output logic [     kls_pkg::part_width(Cfg)-1:0] admit_part_o,
+    output logic                                     admit_evict_o,
     input  logic                                     admit_ready_i,
     input  logic                                     flushed_i,
     input  logic                                     retired_i,
@@ -85,6 +91,8 @@ module kls_maint #(
   logic                                answer_q;
   logic                                flushed_q;
   logic                [PollWidth-1:0] poll_q;
+  logic                                evict_q;
+  way_t                                evict_way;
   line_addr_t                          line_q;
   part_t                               part_q;
   logic                [         63:0] rsp_q;
@@ -159,6 +167,16 @@ module kls_maint #(
 
   assign del_ready_o = del_push_ready;
 
+  // Evict the lowest-numbered way of those offered
+  always_comb begin
+    evict_way = '0;
+    for (int index = Cfg.ways - 1; index >= 0; index--) begin
+      if (evict_ways_i[index]) begin
+        evict_way = way_t'(index);
+      end
+    end
+  end
+
   // Take register commands ahead of internal deletions
   assign cmd_ready_o = state_q == MaintIdle;
   assign del_pop = state_q == MaintIdle && !cmd_valid_i && del_pop_valid;
@@ -223,6 +241,7 @@ module kls_maint #(
       cmd_q     <= '0;
       answer_q  <= 1'b0;
       flushed_q <= 1'b0;
+      evict_q   <= 1'b0;
       poll_q    <= '0;
       line_q    <= '0;
       part_q    <= '0;
@@ -230,6 +249,7 @@ module kls_maint #(
     end else begin
       case (state_q)
         MaintIdle: begin
+          evict_q <= 1'b0;
           if (cmd_valid_i && 32'(cmd_i.way) >= Cfg.ways) begin
             cmd_q    <= cmd_i;
             answer_q <= 1'b1;
@@ -243,6 +263,11 @@ module kls_maint #(
             cmd_q    <= '{op: kls_pkg::MaintDelete, set: 10'(del_head.set), way: 4'(del_head.way)};
             answer_q <= 1'b0;
             state_q  <= MaintPass;
+          end else if (evict_valid_i) begin
+            cmd_q    <= '{op: kls_pkg::MaintReadTag, set: evict_set_i, way: 4'(evict_way)};
+            answer_q <= 1'b0;
+            evict_q  <= 1'b1;
+            state_q  <= MaintPass;
           end
         end
         MaintPass: begin
@@ -253,9 +278,15 @@ module kls_maint #(
         MaintResult: begin
           if (result_valid_i) begin
             case (cmd_q.op)
+              // An eviction runs only on a valid line that no request uses, else a later miss asks again
               kls_pkg::MaintReadTag: begin
                 rsp_q   <= rsp_tag;
                 state_q <= MaintRespond;
+                if (evict_q && entry.valid && !result_fatal_i && !result_held_i) begin
+                  line_q  <= {entry.tag, cmd_set};
+                  part_q  <= entry.part;
+                  state_q <= MaintAdmit;
+                end
               end
               kls_pkg::MaintReadMap: begin
                 rsp_q   <= rsp_map;
@@ -302,7 +333,9 @@ module kls_maint #(
             flushed_q <= 1'b1;
           end
           if (retired_i) begin
-            if (flushed_q || flushed_i) begin
+            if (evict_q) begin
+              state_q <= MaintIdle;
+            end else if (flushed_q || flushed_i) begin
               rsp_q   <= rsp_echo;
               state_q <= MaintRespond;
             end else begin
@@ -321,6 +354,7 @@ module kls_maint #(
   assign admit_addr_o = line_q;
   assign admit_way_o = cmd_way;
   assign admit_part_o = part_q;
+  assign admit_evict_o = evict_q;
 
   assign done_valid_o = state_q == MaintRespond && answer_q;
   assign done_data_o = rsp_q;

@@ -148,6 +148,7 @@ module kls_tag_decide #(
   logic                  victim_found;
   way_t                  victim_way;
   way_mask_t             victim_select;
+  way_mask_t             stale;
   way_t                  evict_way;
   way_mask_t             evict_select;
   logic                  delete_hit;
@@ -182,6 +183,7 @@ module kls_tag_decide #(
       .victim_valid_o (victim_found),
       .victim_way_o   (victim_way),
       .victim_onehot_o(victim_select),
+      .stale_o        (stale),
       .touch_valid_i  (touch),
       .touch_way_i    (touch_way),
       .repl_o         (repl_next),
@@ -416,12 +418,15 @@ module kls_tag_decide #(
 
     way_bit = way_mask_t'(1) << entry_way;
 
+    // A background eviction, marked in the transaction id, ends in an invalidating EvCommit
     if (commit && delete_fill) begin
       s4_d.row.tags[entry_way] = '0;
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
-      s4_d.event_deleted = 1'b1;
+      s4_d.event_deleted = !s3_q.op.txn[0];
+      s4_d.event_written = s3_q.op.txn[0];
       s4_d.event_way = entry_way;
+      s4_d.event_old_tag = entry.tag;
     end else if (commit && fill) begin
       s4_d.row.tags[entry_way]  = filled;
       s4_d.row.fatal[entry_way] = 1'b0;
@@ -468,6 +473,10 @@ module kls_tag_decide #(
       s4_d.da_way = entry_way;
     end
     s4_d.scrub = scrub;
+
+    // Ask for the eviction of own lines outside the mask when a miss at the maximum finds none inside
+    s4_d.evict = commit_lookup && no_alloc && stale != '0;
+    s4_d.evict_ways = stale;
 
     // Set or clear the map bit, rewriting a row that cannot be corrected
     s4_d.maint = maint;

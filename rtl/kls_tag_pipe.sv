@@ -35,6 +35,11 @@ module kls_tag_pipe #(
     output logic                       maint_held_o,
     output logic                       maint_deleted_o,
 
+    // Background eviction asked for by a miss at its partition's maximum
+    output logic                               evict_valid_o,
+    output logic [kls_pkg::set_width(Cfg)-1:0] evict_set_o,
+    output logic [               Cfg.ways-1:0] evict_ways_o,
+
     // Tracker whose read waits for its scrub write
     output logic                                   scrub_hold_valid_o,
     output logic [kls_pkg::tracker_width(Cfg)-1:0] scrub_hold_trk_o,
@@ -624,6 +629,10 @@ module kls_tag_pipe #(
   assign maint_map_fatal_o = s4_q.row.map_fatal;
   assign maint_held_o = s4_q.maint_held;
   assign maint_deleted_o = s4_q.event_deleted;
+
+  assign evict_valid_o = s4_q.valid && s4_q.evict;
+  assign evict_set_o = s4_q.set;
+  assign evict_ways_o = s4_q.evict_ways;
   assign report_o = report_port_t'(s4_q.report);
 
   // Record the commit of this pass
@@ -642,7 +651,7 @@ module kls_tag_pipe #(
     event_o.set = s4_q.set;
     event_o.way = s4_q.event_way;
     event_o.line_valid = written.valid && s4_q.event_written;
-    event_o.line_addr = {written.tag, s4_q.set};
+    event_o.line_addr = {written.valid ? written.tag : s4_q.event_old_tag, s4_q.set};
     event_o.line_part = written.part;
     event_o.line_dirty = written.dirty;
     event_o.line_stash = written.stash;
@@ -847,7 +856,7 @@ module kls_tag_pipe #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       event_valid_o && event_o.kind == kls_pkg::EvCommit |->
-      event_o.line_valid && !(event_o.hit && event_o.alloc))
+      (event_o.line_valid || s4_q.op.op == kls_pkg::ReqDelete) && !(event_o.hit && event_o.alloc))
   else
     $error(
         "kls_tag_pipe: commit record of way %0d with no line or both hit and alloc", event_o.way

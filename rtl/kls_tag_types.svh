@@ -101,6 +101,9 @@
     logic maint; \
     logic maint_held; \
     logic scrub; \
+    logic evict; \
+    tag_t event_old_tag; \
+    way_mask_t evict_ways; \
   } s4_t;
 
 `endif

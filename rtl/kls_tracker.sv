@@ -26,6 +26,7 @@ module kls_tracker #(
     input  logic [kls_pkg::line_addr_width(Cfg)-1:0] maint_admit_addr_i,
     input  logic [      kls_pkg::way_width(Cfg)-1:0] maint_admit_way_i,
     input  logic [     kls_pkg::part_width(Cfg)-1:0] maint_admit_part_i,
+    input  logic                                     maint_admit_evict_i,
     output logic                                     maint_admit_ready_o,
 
     // Read whose corrected line is not yet written back
@@ -686,7 +687,7 @@ module kls_tracker #(
           entry.addr = maint_admit_addr_i;
           entry.core = '0;
           entry.part = maint_admit_part_i;
-          entry.txn  = '0;
+          entry.txn  = txn_t'(maint_admit_evict_i);
           entry.way  = maint_admit_way_i;
         end
       end

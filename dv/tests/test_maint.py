@@ -197,3 +197,46 @@ async def suspect_table_full(dut):
     env.check(sorted(word & 0x3FF for word in live) == list(sets[:16]),
               f"table holds sets {sorted(word & 0x3FF for word in live)}")
     await env.finish()
+
+
+@cocotb.test()
+async def evict_at_maximum(dut):
+    """A miss at the maximum with its own lines only outside its new mask is served without allocation,
+    and the maintenance tracker evicts the lowest such way, so the next miss allocates."""
+    env = Env(dut, seed=85, name="evict_at_max")
+    env.directed()
+    env.core_part = [0, 0, 0, 0, 1, 1, 1, 1]
+
+    async def configure():
+        await env.regs.set_partition(0, way_mask=0x0F, max_lines=4)
+        await env.regs.set_partition(1, way_mask=0xF0)
+
+    await env.bring_up(configure)
+    set_index = 90
+    old = [line_in(0, set_index, number) for number in range(4)]
+    new = [line_in(0, set_index, 4 + number) for number in range(2)]
+    env.prefill(old + new)
+    for number, line in enumerate(old):
+        await env.run(number % 2, RU if number % 2 else RS, line)
+    await env.until(lambda: quiet(env), 2000, "the fills to end")
+    ways = sorted(way_of(env, line)[1] for line in old)
+    env.check(ways == [0, 1, 2, 3], f"partition 0's lines in ways {ways}, not 0 to 3")
+
+    env.log.info("partition 0 moves to ways 4 to 7 at its maximum of four lines")
+    await env.regs.set_partition(0, way_mask=0xF0)
+    await env.regs.set_partition(1, way_mask=0x0F)
+    env.model.call("config_settled")
+    start = env.cycle
+    txn = await env.run(2, RS, new[0])
+    env.check(txn.no_alloc, "miss at the maximum allocated a way")
+    await env.until(lambda: quiet(env), 2000, "the eviction to end")
+    evicted = [event for line in old for event in env.commit_log.get(line, [])
+               if event.cycle > start and not event.line_valid]
+    env.check(all(event.line_addr == old[0] for event in evicted), "invalidating commit names another line")
+    env.log.info("invalidating commits: %s", [(event.set, event.way) for event in evicted])
+    env.check(len(evicted) == 1 and evicted[0].way == 0,
+              f"{len(evicted)} invalidating commits, one of way 0 expected")
+    txn = await env.run(3, RS, new[1])
+    env.check(not txn.no_alloc, "miss after the eviction served without allocation")
+    env.check(way_of(env, new[1])[1] >= 4, "the new line is outside partition 0's mask")
+    await env.finish()
