@@ -57,7 +57,10 @@ kls_line_buf        one line buffer per tracker, written by memory, pulled data,
 kls_mem_port        writeback buffer, pending-write table, AXI4 master
 kls_directory       snoop issue, ack collection, CompAck intake
 kls_rsp_out         response buffer and the core data and response channels
-kls_delete          initialization sweep (and line deletion)
+kls_delete          initialization sweep and the queue of maintenance commands
+kls_maint           maintenance sequencer: map passes, deletions, restores, entry reads and
+                    background evictions on the maintenance tracker
+kls_suspect         suspect table of ways with repeated correctable errors
 kls_err_queue       error reports of every unit, queued for the event port, drop count
 kls_regs            APB4 registers, error logs, interrupt, counters
 ==================  ===========================================================================
@@ -188,14 +191,38 @@ Errors
 
 The fault model separates transient upsets in flops and arrays from permanent defects, and the deletion path follows the order detect, isolate, then reconfigure. Both are taken from the Ph.D. thesis on fault-tolerant system state synchronization and recovery (section 2.2.3 on single event effects, section 2.6.2 on repair of permanent faults and section 2.7 on recovery of the system state). Its FPGA reconfiguration and triplication schemes do not apply to this block. Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported. Uncorrectable data is returned poisoned and stays poisoned. An uncorrectable tag error is fatal for its entry.
 
+A corrected tag entry, map row or pool vector is written back by the pass that read it. A hit whose data read needed correction keeps the corrected line in a scrub register of the tag pipeline, and a scrub pass (``PassScrub``) writes it back to the data array at S4. The pass also sets the poison bits of the tag entry for every beat that could not be corrected, so that beat stays poisoned in later responses and writebacks even though its rewritten code word is now clean. The read's tracker cannot retire until the scrub pass reaches S4, so no later request to the line can read the old word. The register holds one line. An error found while it is busy is reported but not written back, so the next read reports it again. Reads of a victim or of a deleted line are not scrubbed, because the line leaves the way.
+
+An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer, which zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. The occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
+
 Eight units report errors: the tag and data checks of the pipeline, the write-data and ack checks of the trackers, the directory, the memory port, the ingress and the sharer pool. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle each held report is written at the write pointer plus the number of held reports of lower sources, when that is below the free slots. The head leaves in every cycle, so its slot counts as free. The slot logic is therefore a prefix count of eight bits, a four-bit add and an eight-way select per slot, all from flops, so the path stays short against the 320 MHz cycle. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Note that the lower sources take the free slots first, so while the queue is full a unit that reports in every cycle (such as write data for no pull) keeps the reports of the higher sources out. They are counted as dropped.
+
+The ingress slot of the queue also carries ``ErrSuspectFull``. Ingress errors are rare, so a suspect report waits in a register while the ingress reports in the same cycle.
 
 Suspect table
 -------------
 
-The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It is a standalone unit of 16 flip-flop entries per slice, which the slice does not instantiate yet. The slice reports each corrected tag, data or pool error as a valid with its set and way, at most one per cycle. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``. A read port returns any entry.
+The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It holds 16 flip-flop entries per slice. The slice feeds it from the output of the error queue, so it sees each corrected tag, data or pool error (codes 1, 3 and 5) with its set and way, at most one per cycle. A report that the error queue dropped does not reach the table. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``, and the slice logs ``ErrSuspectFull`` with the dropped report's set and way. Deletion requests go to the maintenance sequencer, which takes them when its queue of internal requests has room. A read port returns any entry to ``SLICE_SUSPECT``, addressed by bits 5:2 of the APB address, and the count goes to ``SLICE_SUSPECT_OVERFLOW``.
 
 Expiry needs no divider. A free-running 21-bit cycle counter gives the time in ticks of 2^16 cycles (its upper five bits), and each entry keeps the tick of its first report. The entry expires when the current tick is more than 16 ticks past its own, unless its deletion waits. A report therefore counts when it comes at most W cycles after the first report on its entry, where W lies between 2^20 and 2^20 + 2^16 - 1 cycles, depending on where in its tick the first report fell. The unit testbench (``front_suspect`` in ``make test``) checks both ends of that range.
+
+Maintenance tracker and line deletion
+-------------------------------------
+
+The last tracker of each slice (47) is never given to the ingress. ``kls_maint`` uses it to delete lines and to evict lines in the background, one operation at a time. It takes register commands from the queue in ``kls_delete`` first, then deletions from its own four-entry queue (uncorrectable tag entries and the suspect table), then background evictions. A command runs only after the initialization sweep. A command whose way lies past the build's ways is answered with ``NOT_SERVED``.
+
+Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in the low bits of its transaction id. At S3 a delete sets the way's map bit and a restore clears it. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
+
+A deletion then goes on as follows.
+
+#. An invalid or uncorrectable entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted.
+#. A way that a tracker holds, such as a fill in progress, is looked at again eight cycles later, until the tracker has retired. The fill thus completes before its line is flushed.
+#. A valid line is handed to the maintenance tracker as a ``ReqDelete`` of its address. It links behind the trackers of the same line, so it waits until every earlier request to the line has retired, and later requests wait behind it.
+#. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup is retried.
+#. Its fill pass writes the entry invalid, releases the line's occupancy and pool entry and reports EvDeleted. The tracker retires once its writeback entry is committed, and the command is answered with ``DONE``.
+#. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is.
+
+A background eviction follows the same path without the map write. A lookup of a partition at its maximum that finds no allowed victim, but own valid lines outside its way mask that no tracker holds, is served with ``no_alloc`` and offers those ways at S4. ``kls_maint`` takes the lowest-numbered one only when it is idle, reads the entry with a map pass and hands a valid line that no tracker holds to the maintenance tracker, marked as an eviction. Its fill pass then reports an EvCommit with ``line_valid`` clear that names the evicted line, instead of EvDeleted. An offer that finds the sequencer busy is dropped, and a later miss offers the way again.
 
 Budgets
 -------

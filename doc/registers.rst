@@ -557,10 +557,12 @@ bit itself, but the reports that filled the queue do.
    * - 12
      - snoop ack or CompAck that nothing expected
    * - 13
-     - write data for a tracker that awaits none   * - 14
+     - write data for a tracker that awaits none
+   * - 14
      - suspect table full
    * - 15
      - entry deleted by the suspect table
+
 The ingress of a slice reports one unknown opcode per cycle, so two malformed requests in the
 same cycle, one on each request port, count once.
 
@@ -676,4 +678,7 @@ the array, corrected where it can be:
 
 A deletion-map row read answers with one bit per way in bits 15:0 (bit *w* set when way *w* is
 deleted) and, in bit 16, ``UNCORRECTABLE`` when the row has an uncorrectable error, in which
-case every way counts as deleted.
+case every way counts as deleted. The way bits of such a row read as all ones.
+
+A command whose ``WAY`` is not below the number of ways of the build names no entry and is
+answered with ``NOT_SERVED``.
