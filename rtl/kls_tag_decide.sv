@@ -488,8 +488,8 @@ module kls_tag_decide #(
         s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) & ~way_bit;
       end
       s4_d.row.map_fatal = 1'b0;
-      s4_d.map_we = 1'b1;
     end
+    s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore};
 
     // Delete an invalid or uncorrectable entry at once, unless a fill already holds its way
     // Zeroing the entry ends the repeated ErrTagFatal reports of its set.

@@ -39,8 +39,9 @@ Working now:
 - 48 trackers with same-line ordering by admission, line buffers, 16-entry writeback buffer with eviction and deletion reserves, 48-entry pending-write table and AXI4 master. A read that finds its line in a writeback entry takes the data from the entry.
 - Per-partition tree pseudo-LRU, victim choice over the way mask with occupancy bounds.
 - Initialization sweep, APB4 registers with per-partition configuration, error log, interrupt and counters. The error reports of every unit pass through one queue per slice, which counts what it drops.
+- Line deletion, restore and entry reads on the maintenance tracker, with back-invalidation and writeback of the deleted line. Corrected hit data is written back, uncorrectable beats are poisoned in the tag entry, and uncorrectable tag entries are deleted at once. The suspect table deletes ways with repeated correctable errors. A miss at its partition's maximum evicts the partition's lines outside a changed way mask in the background.
 
-Not yet built: I/O requests and stashing, line deletion and the maintenance tracker. The suspect table is built and tested as a unit (`kls_suspect`) but not yet connected (see Known issues).
+Not yet built: I/O requests and stashing.
 
 The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models for both builds (`dv/env`, `dv/tests`), unit testbenches (`dv/unit`) run by `make test`, and a table of deliberate test bugs (`dv/mutants`) run by `make mutants` in CI.
 
@@ -87,13 +88,13 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - I/O requests, stashing and the permission matrix are not built, so `io_req_ready_o` stays low. The isolation target needs stashing and is not measured.
-- Line deletion and the maintenance tracker are not built. A deletion command is answered as not served, so `top_review_deletion` fails. The suspect table (`kls_suspect`) passes its unit tests but is not connected to the slice.
-- The background eviction that moves a partition at its maximum into a changed way mask (design review R5) is not built.
 - The full build misses 320 MHz before placement by 203 ps at the slow corner (`make synth` on this tree, 4.75 M cells). The five worst paths run from the tracker state through the pass picker of `kls_tracker_order` into its registered issue record, ahead of S0. The S3 decision is no longer among them. Earlier runs of this round missed by 117 ps with the pipeline change alone (worst paths from the core request port into the ingress ready bits) and by 0.4 ps with the sharer pool but before writeback forwarding and the error queue were added. The earlier figure before the pipeline change was −280 ps.
 - Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
 - No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
-- A correctable data error is corrected on every read, but the corrected data is not written back, and an uncorrectable data read does not set the tag's poison bits. The data array's check bits keep such a line poisoned.
-- An uncorrectable tag entry stays in the array, is reported on every pass over its set and still counts in its partition's occupancy. A pool pointer in such an entry is lost with it, so its pool entry stays taken, and counted against its partition, until reset.
+- Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
+- An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
+- The suspect table sees the corrected errors that leave the error queue, so a report that the queue drops is not counted there. `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported.
+- A deletion whose way a fill holds looks again every eight cycles, and a deletion lookup whose way another tracker holds is retried at once, so both take pipeline slots while they wait.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - When the error queue is full, lower-numbered sources get the free slots first, so under a flood of errors the dropped reports fall on the ingress, the memory port and the directory. The drop count is exact.
