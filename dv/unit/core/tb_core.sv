@@ -89,6 +89,7 @@ module tb_core;
   logic maint_done_valid;
   logic [63:0] maint_done_data;
   logic maint_busy;
+  logic suspect_ready;
 
   logic da_req;
   logic da_we;
@@ -232,6 +233,10 @@ module tb_core;
       .maint_done_valid_o (maint_done_valid),
       .maint_done_data_o  (maint_done_data),
       .maint_busy_o       (maint_busy),
+      .suspect_valid_i    (1'b0),
+      .suspect_set_i      ('0),
+      .suspect_way_i      ('0),
+      .suspect_ready_o    (suspect_ready),
       .da_req_o           (da_req),
       .da_we_o            (da_we),
       .da_row_o           (da_row),
