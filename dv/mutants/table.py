@@ -17,7 +17,7 @@ MAX_WAIVERS = 2
 UNITS = {
     "ingress": ["rtl/kls_ingress.sv", "rtl/kls_ingress_account.sv", "rtl/kls_wdrr.sv"],
     "tag_pipe": ["rtl/kls_tag_pipe.sv", "rtl/kls_tag_arrays.sv", "rtl/kls_tag_hazard.sv",
-                 "rtl/kls_dir_decide.sv"],
+                 "rtl/kls_dir_decide.sv", "rtl/kls_tag_decide.sv"],
     "partition": ["rtl/kls_partition.sv"],
     "tracker": ["rtl/kls_tracker.sv", "rtl/kls_tracker_order.sv", "rtl/kls_tracker_wb.sv",
                 "rtl/kls_tracker_send.sv", "rtl/kls_core.sv"],
@@ -25,6 +25,7 @@ UNITS = {
     "line_buf": ["rtl/kls_line_buf.sv"],
     "mem_port": ["rtl/kls_mem_port.sv", "rtl/kls_wb_buffer.sv"],
     "directory": ["rtl/kls_directory.sv"],
+    "pool": ["rtl/kls_pool.sv", "rtl/kls_pool_credit.sv", "rtl/kls_pool_port.sv"],
     "rsp_out": ["rtl/kls_rsp_out.sv"],
     "delete": ["rtl/kls_delete.sv"],
     "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv"],

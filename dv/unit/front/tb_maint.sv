@@ -1,4 +1,5 @@
 // Maintenance sequencer testbench
+`include "kls_unit.svh"
 `include "kls_types.svh"
 `include "kls_core_types.svh"
 
@@ -15,18 +16,7 @@ module tb_maint;
   localparam longint unsigned WatchdogCycles = 200_000;
 
   // Clock, reset and cycle count
-  logic            clk = 1'b0;
-  logic            rst_n = 1'b0;
-  longint unsigned cycle = 0;
-
-  always #5 clk = ~clk;
-
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $fatal(1, "tb_maint: watchdog expired after %0d cycles", cycle);
-    end
-  end
+  `KLS_UNIT_CLOCK("tb_maint", 5, WatchdogCycles)
 
   // Device under test
   logic                       cmd_valid;
