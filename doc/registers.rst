@@ -557,7 +557,7 @@ bit itself, but the reports that filled the queue do.
    * - 12
      - snoop ack or CompAck that nothing expected
    * - 13
-     - write data for a tracker that awaits none
+     - write data for a tracker that awaits none, or an I/O write beat out of its place
    * - 14
      - suspect table full
    * - 15

@@ -89,8 +89,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 
 - I/O requests, stashing and the permission matrix are not built, so `io_req_ready_o` stays low. The isolation target needs stashing and is not measured.
 - The full build misses 320 MHz before placement by 203 ps at the slow corner (`make synth` on this tree, 4.75 M cells). The five worst paths run from the tracker state through the pass picker of `kls_tracker_order` into its registered issue record, ahead of S0. The S3 decision is no longer among them. Earlier runs of this round missed by 117 ps with the pipeline change alone (worst paths from the core request port into the ingress ready bits) and by 0.4 ps with the sharer pool but before writeback forwarding and the error queue were added. The earlier figure before the pipeline change was −280 ps.
-- Reads served no_alloc write no tag entry and report no event, so they are counted neither as hits nor as misses (design review C7).
-- No_alloc unique reads of one partition can hold every writeback entry outside the eviction reserve, because there is no per-partition bound (design review C6).
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
 - The suspect table sees the corrected errors that leave the error queue, so a report that the queue drops is not counted there. `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported.
