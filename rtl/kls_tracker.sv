@@ -43,6 +43,8 @@ module kls_tracker #(
     input  logic [      kls_pkg::set_width(Cfg)-1:0] cmp_set_i,
     output logic [                 Cfg.trackers-1:0] cmp_victim_o,
     output logic [                     Cfg.ways-1:0] cmp_held_o,
+    input  logic [     kls_pkg::part_width(Cfg)-1:0] cmp_part_i,
+    output logic [                     Cfg.ways-1:0] cmp_stash_o,
 
     // Pass results
     input logic                                           report_valid_i,
@@ -108,6 +110,17 @@ module kls_tracker #(
     output logic                [kls_pkg::tracker_width(Cfg)-1:0] miss_trk_o,
     input  logic                                                  miss_ready_i,
 
+    // I/O responses and write data
+    output logic [Cfg.trackers-1:0]                       io_pull_open_o,
+    output logic [Cfg.trackers-1:0]                       io_comp_open_o,
+    output logic [Cfg.trackers-1:0]                       io_send_open_o,
+    output logic [Cfg.trackers-1:0]                       io_wdata_open_o,
+    output logic [Cfg.trackers-1:0][Cfg.txn_id_width-1:0] txn_o,
+    input  logic [Cfg.trackers-1:0]                       io_pull_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_comp_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_send_mask_i,
+    input  logic [Cfg.trackers-1:0]                       io_wdata_mask_i,
+
     // Errors
     output logic          error_valid_o,
     output kls_pkg::err_e error_o,
@@ -129,6 +142,7 @@ module kls_tracker #(
     line_addr_t               addr;
     core_t                    core;
     part_t                    part;
+    part_t                    target_part;
     txn_t                     txn;
     kls_pkg::pass_e           pass;
     logic                     first;
@@ -164,6 +178,13 @@ module kls_tracker #(
     logic                     s5_wait;
     logic                     pull;
     logic                     wdata_wait;
+    logic                     io;
+    logic                     io_pull;
+    logic                     io_comp;
+    logic                     io_send;
+    logic                     stash_fill;
+    logic                     hint_valid;
+    logic                     hint;
   } entry_t;
 
   entry_t      [Trackers-1:0] trk_q;
@@ -210,7 +231,8 @@ module kls_tracker #(
       retire_ready[index] = trk_q[index].state == kls_core_pkg::TrkWait && !trk_q[index].mem_wait &&
           !trk_q[index].snoop_wait && !trk_q[index].fill && !trk_q[index].complete && !trk_q[index].compack &&
           !trk_q[index].miss && !trk_q[index].s5_wait && !trk_q[index].pull && !trk_q[index].wdata_wait &&
-          !trk_q[index].victim_wb && !trk_q[index].other_wb &&
+          !trk_q[index].victim_wb && !trk_q[index].other_wb && !trk_q[index].io_pull &&
+          !trk_q[index].io_comp && !trk_q[index].io_send &&
           !(retire_hold_valid_i && retire_hold_trk_i == trk_t'(index));
     end
   end
@@ -279,11 +301,13 @@ module kls_tracker #(
           addr: trk_q[index].addr,
           core: trk_q[index].core,
           part: trk_q[index].part,
+          target_part: trk_q[index].target_part,
           txn: trk_q[index].txn,
           way: trk_q[index].way,
           hit: trk_q[index].hit,
           ack_data: trk_q[index].ack_data,
-          first: trk_q[index].first
+          first: trk_q[index].first,
+          hint: trk_q[index].hint
       };
     end
   end
@@ -370,7 +394,8 @@ module kls_tracker #(
 
   always_comb begin
     for (int unsigned index = 0; index < Trackers; index++) begin
-      wdata_open[index] = trk_q[index].wdata_wait && !trk_q[index].pull && active[index];
+      wdata_open[index] = trk_q[index].wdata_wait && !trk_q[index].pull && !trk_q[index].io &&
+          active[index];
       no_alloc[index] = trk_q[index].no_alloc;
       cores[index] = trk_q[index].core;
       txns[index] = trk_q[index].txn;
@@ -459,10 +484,30 @@ module kls_tracker #(
   );
 
 
+  // Offer I/O pulls, completions and lines, and take I/O beats
+  // A line leaves only after its memory read, snoop and array read are done.
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      io_pull_open_o[index] = active[index] && trk_q[index].io_pull;
+      io_comp_open_o[index] = active[index] && trk_q[index].io_comp;
+      io_send_open_o[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].io_send &&
+          !trk_q[index].mem_wait && !trk_q[index].snoop_wait && !trk_q[index].s5_wait &&
+          !trk_q[index].complete;
+      io_wdata_open_o[index] = active[index] && trk_q[index].io && trk_q[index].wdata_wait &&
+          !trk_q[index].io_pull;
+      txn_o[index] = trk_q[index].txn;
+    end
+  end
+
   // Compare the S1 line with victims and held ways
   always_comb begin
-    cmp_held_o = '0;
+    cmp_held_o  = '0;
+    cmp_stash_o = '0;
     for (int unsigned index = 0; index < Trackers; index++) begin
+      if (active[index] && trk_q[index].stash_fill && trk_q[index].target_part == cmp_part_i &&
+          trk_q[index].addr[SetWidth-1:0] == cmp_set_i) begin
+        cmp_stash_o[trk_q[index].way] = 1'b1;
+      end
       cmp_victim_o[index] = active[index] && trk_q[index].victim &&
           {trk_q[index].victim_tag, trk_q[index].addr[SetWidth-1:0]} == cmp_line_i;
       if (active[index] && trk_q[index].hold && trk_q[index].addr[SetWidth-1:0] == cmp_set_i) begin
@@ -538,8 +583,17 @@ module kls_tracker #(
       if (pull_mask[index]) begin
         entry.pull = 1'b0;
       end
-      if (wdata_mask[index]) begin
+      if (wdata_mask[index] || io_wdata_mask_i[index]) begin
         entry.wdata_wait = 1'b0;
+      end
+      if (io_pull_mask_i[index]) begin
+        entry.io_pull = 1'b0;
+      end
+      if (io_comp_mask_i[index]) begin
+        entry.io_comp = 1'b0;
+      end
+      if (io_send_mask_i[index]) begin
+        entry.io_send = 1'b0;
       end
       if (copy_mask[index]) begin
         entry.other_copy   = 1'b0;
@@ -632,6 +686,10 @@ module kls_tracker #(
                     entry.no_alloc = report.no_alloc;
                     entry.other_wb = report.other_wb;
                     entry.other_wb_idx = report.other_wb_idx;
+                    entry.other_copy = report.other_wb && entry.io;
+                    entry.io_send = report.io_send;
+                    entry.io_comp = entry.io_comp || report.io_comp;
+                    entry.stash_fill = report.fill && entry.io;
                     entry.s5_wait = 1'b1;
                     if (report.fill) begin
                       entry.pass = kls_pkg::PassFill;
@@ -641,13 +699,37 @@ module kls_tracker #(
                   end
                   kls_pkg::PassFill: begin
                     entry.fill = 1'b0;
+                    entry.stash_fill = 1'b0;
                   end
                   default: begin
                     entry.complete = 1'b0;
                     entry.compack  = report.compack;
+                    entry.io_send  = report.io_send;
                     entry.s5_wait  = 1'b1;
+                    if (entry.hint) begin
+                      entry.hint = 1'b0;
+                      entry.snoop_wait = report.snoop;
+                    end
                   end
                 endcase
+                // Complete a stash, and send its StashHint from one more pass
+                if (report.io_stash) begin
+                  entry.io_comp = 1'b1;
+                  entry.hit = 1'b1;
+                  if (entry.hint_valid) begin
+                    entry.hint = 1'b1;
+                    entry.complete = 1'b1;
+                    entry.pass = kls_pkg::PassComplete;
+                  end
+                end
+                // Look up again once an I/O write has dropped the slice copy
+                if (report.io_redo) begin
+                  entry.state = kls_core_pkg::TrkReady;
+                  entry.pass = kls_pkg::PassLookup;
+                  entry.hit = 1'b0;
+                  entry.hold = 1'b0;
+                  entry.complete = 1'b0;
+                end
               end
             endcase
           end
@@ -682,16 +764,28 @@ module kls_tracker #(
         entry.addr = admit.addr;
         entry.core = admit.core;
         entry.part = admit.part;
+        entry.target_part = admit.target_part;
         entry.txn = admit.txn_id;
         entry.pass = kls_pkg::PassLookup;
         entry.first = 1'b1;
+        // Pull the data of an I/O write at once, because its sender holds no copy of the line
+        entry.io = admit.op == kls_pkg::ReqIoWrite || admit.op == kls_pkg::ReqIoRead;
+        entry.io_pull = admit.op == kls_pkg::ReqIoWrite;
+        entry.wdata_wait = admit.op == kls_pkg::ReqIoWrite;
+        if (admit.op == kls_pkg::ReqIoWrite) begin
+          entry.core = admit.target_core;
+          entry.hint_valid = admit.target_core_valid;
+        end
         if (!admit_valid_i) begin
-          entry.op   = kls_pkg::ReqDelete;
-          entry.addr = maint_admit_addr_i;
-          entry.core = '0;
-          entry.part = maint_admit_part_i;
-          entry.txn  = txn_t'(maint_admit_evict_i);
-          entry.way  = maint_admit_way_i;
+          entry       = '0;
+          entry.state = kls_core_pkg::TrkLink;
+          entry.pass  = kls_pkg::PassLookup;
+          entry.first = 1'b1;
+          entry.op    = kls_pkg::ReqDelete;
+          entry.addr  = maint_admit_addr_i;
+          entry.part  = maint_admit_part_i;
+          entry.txn   = txn_t'(maint_admit_evict_i);
+          entry.way   = maint_admit_way_i;
         end
       end
 
@@ -714,8 +808,7 @@ module kls_tracker #(
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{mem_rd_done_error_i, admit.target_part, admit.target_core_valid,
-                           admit.target_core, admit.pool_credit, Ways};
+  assign unused_inputs = ^{mem_rd_done_error_i, admit.pool_credit, Ways};
 
 `ifndef SYNTHESIS
   // Unique pass and tail per line
@@ -755,7 +848,8 @@ module kls_tracker #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admit_valid_i |-> admit.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique,
                                          kls_pkg::ReqCleanUnique, kls_pkg::ReqWriteBack,
-                                         kls_pkg::ReqEvict})
+                                         kls_pkg::ReqEvict, kls_pkg::ReqIoWrite,
+                                         kls_pkg::ReqIoRead})
   else $error("kls_tracker: request kind %0d is not served", admit.op);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
