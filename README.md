@@ -87,7 +87,7 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
-- `top_io_deleted_ways` fails, because line deletion is not built. The directed cases of `top_io_smoke` drive the I/O pins with their own sender and replace the reference model's calls with a recorder, so they check only against values they wrote. The isolation target is not measured.
+- The directed cases of `top_io_smoke` drive the I/O pins with their own sender and replace the reference model's calls with a recorder, so they check only against values they wrote. The isolation target is not measured.
 - A stash whose set count S2 takes while a stash fill of the same set leaves its tracker can count that line twice for one cycle, so the stash goes to memory although the set had room. A pass whose set the pass ahead wrote is retried.
 - A bad core write-data line and a bad I/O write beat in the same cycle give one `ErrBadWriteData` report.
 - The I/O response unit sends one message at a time and picks the lowest-numbered tracker of a kind, so under a steady flood of I/O reads a high-numbered tracker can wait long for its beats.
