@@ -678,4 +678,7 @@ the array, corrected where it can be:
 
 A deletion-map row read answers with one bit per way in bits 15:0 (bit *w* set when way *w* is
 deleted) and, in bit 16, ``UNCORRECTABLE`` when the row has an uncorrectable error, in which
-case every way counts as deleted.
+case every way counts as deleted. The way bits of such a row read as all ones.
+
+A command whose ``WAY`` is not below the number of ways of the build names no entry and is
+answered with ``NOT_SERVED``.
