@@ -21,6 +21,7 @@ rtl/kls_tracker_order.sv
 rtl/kls_tracker_wb.sv
 rtl/kls_tracker_send.sv
 rtl/kls_tracker.sv
+rtl/kls_maint.sv
 rtl/kls_core.sv
 rtl/kls_data_array.sv
 rtl/kls_line_buf.sv
@@ -31,6 +32,7 @@ rtl/kls_mem_port.sv
 rtl/kls_directory.sv
 rtl/kls_rsp_out.sv
 rtl/kls_delete.sv
+rtl/kls_suspect.sv
 rtl/kls_regs_events.sv
 rtl/kls_regs.sv
 rtl/kls_err_queue.sv

@@ -21,6 +21,18 @@ module kls_tracker #(
     output logic        [   kls_pkg::part_width(Cfg)-1:0] retire_part_o,
     output logic        [kls_pkg::tracker_width(Cfg)-1:0] retire_trk_o,
 
+    // Deletion of a line on the maintenance tracker
+    input  logic                                     maint_admit_valid_i,
+    input  logic [kls_pkg::line_addr_width(Cfg)-1:0] maint_admit_addr_i,
+    input  logic [      kls_pkg::way_width(Cfg)-1:0] maint_admit_way_i,
+    input  logic [     kls_pkg::part_width(Cfg)-1:0] maint_admit_part_i,
+    input  logic                                     maint_admit_evict_i,
+    output logic                                     maint_admit_ready_o,
+
+    // Read whose corrected line is not yet written back
+    input logic                                   retire_hold_valid_i,
+    input logic [kls_pkg::tracker_width(Cfg)-1:0] retire_hold_trk_i,
+
     // Passes to the tag pipeline
     output logic        issue_valid_o,
     output issue_port_t issue_o,
@@ -224,7 +236,8 @@ module kls_tracker #(
           !trk_q[index].snoop_wait && !trk_q[index].fill && !trk_q[index].complete && !trk_q[index].compack &&
           !trk_q[index].miss && !trk_q[index].s5_wait && !trk_q[index].pull && !trk_q[index].wdata_wait &&
           !trk_q[index].victim_wb && !trk_q[index].other_wb && !trk_q[index].io_pull &&
-          !trk_q[index].io_comp && !trk_q[index].io_send;
+          !trk_q[index].io_comp && !trk_q[index].io_send &&
+          !(retire_hold_valid_i && retire_hold_trk_i == trk_t'(index));
     end
   end
 
@@ -241,7 +254,18 @@ module kls_tracker #(
     end
   end
 
-  assign admit_mask = admit_valid_i ? (trk_vec_t'(1) << admit.tracker) : '0;
+  // Take a deletion in a cycle without an admission, so the link compare sees one new tracker
+  logic       maint_admit;
+  logic       admit_any;
+  trk_t       admit_trk;
+  line_addr_t admit_addr;
+
+  assign maint_admit_ready_o = !admit_valid_i && !active[MaintTracker];
+  assign maint_admit = maint_admit_valid_i && maint_admit_ready_o;
+  assign admit_any = admit_valid_i || maint_admit;
+  assign admit_trk = admit_valid_i ? admit.tracker : trk_t'(MaintTracker);
+  assign admit_addr = admit_valid_i ? admit.addr : maint_admit_addr_i;
+  assign admit_mask = admit_any ? (trk_vec_t'(1) << admit_trk) : '0;
   assign retire_valid_o = retire_valid;
   assign retire_trk_o = retire_trk;
 
@@ -299,8 +323,8 @@ module kls_tracker #(
   ) u_order (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .admit_valid_i  (admit_valid_i),
-      .admit_tracker_i(admit.tracker),
+      .admit_valid_i  (admit_any),
+      .admit_tracker_i(admit_trk),
       .active_i       (active),
       .free_valid_o   (free_valid_o),
       .free_tracker_o (free_tracker_o),
@@ -756,6 +780,17 @@ module kls_tracker #(
           entry.core = admit.target_core;
           entry.hint_valid = admit.target_core_valid;
         end
+        if (!admit_valid_i) begin
+          entry       = '0;
+          entry.state = kls_core_pkg::TrkLink;
+          entry.pass  = kls_pkg::PassLookup;
+          entry.first = 1'b1;
+          entry.op    = kls_pkg::ReqDelete;
+          entry.addr  = maint_admit_addr_i;
+          entry.part  = maint_admit_part_i;
+          entry.txn   = txn_t'(maint_admit_evict_i);
+          entry.way   = maint_admit_way_i;
+        end
       end
 
       trk_d[index] = entry;
@@ -770,9 +805,9 @@ module kls_tracker #(
       link_addr_q <= '0;
     end else begin
       trk_q       <= trk_d;
-      link_q      <= admit_valid_i;
-      link_trk_q  <= admit.tracker;
-      link_addr_q <= admit.addr;
+      link_q      <= admit_any;
+      link_trk_q  <= admit_trk;
+      link_addr_q <= admit_addr;
     end
   end
 
