@@ -27,6 +27,7 @@ UNITS = {
     "directory": ["rtl/kls_directory.sv"],
     "pool": ["rtl/kls_pool.sv", "rtl/kls_pool_credit.sv", "rtl/kls_pool_port.sv"],
     "rsp_out": ["rtl/kls_rsp_out.sv"],
+    "stash": ["rtl/kls_stash.sv", "rtl/kls_io_rsp.sv", "rtl/kls_io_wdata.sv"],
     "delete": ["rtl/kls_delete.sv"],
     "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv"],
     "lib": ["rtl/lib/*.sv"],
