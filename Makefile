@@ -79,7 +79,7 @@ py-test:
 
 
 # Units whose mutant rows run, extended in the landing where a unit's own tests first pass
-MUTANT_UNITS := lib ingress tag_pipe partition tracker data_array line_buf mem_port directory pool rsp_out \
+MUTANT_UNITS := lib ingress tag_pipe partition tracker data_array line_buf mem_port directory pool rsp_out stash \
   delete regs
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 
