@@ -188,3 +188,4 @@ class Err(IntEnum):
     BAD_ACK = 12
     BAD_WRITE_DATA = 13
     SUSPECT_FULL = 14
+    SUSPECT_DELETE = 15

@@ -8,6 +8,7 @@ from .build import (BEATS_PER_LINE, Ack, CoreOp, CoreRsp, DataResp, DirMode, Err
 from .checks import StimulusError, Violation
 from .checks import checked as _checked
 from .golden import GoldenMemory, same_line
+from .maintenance import Maintenance
 from .io import IoRules
 from .payload import decode, fields
 
@@ -264,6 +265,7 @@ class CacheModel(IoRules):
         self.seen_errors = Counter()
         self.axi_read_error_bursts = 0
         self.axi_read_error_beats = 0
+        self.maint = Maintenance(self.build, self._check)
         self._io_reset()
 
     # Violation reporting
@@ -323,6 +325,10 @@ class CacheModel(IoRules):
     def add_deleted(self, slice_index, set_index, way):
         """Mark a tag entry deleted (the cache confirmed the deletion)."""
         self.slices[slice_index].deleted.add((set_index, way))
+
+    def remove_deleted(self, slice_index, set_index, way):
+        """Allow allocation of a tag entry again (the cache confirmed its restore)."""
+        self.slices[slice_index].deleted.discard((set_index, way))
 
     def expect_error(self, code, count=1):
         """Declare errors the testbench injects (ECC faults and the like)."""
@@ -395,6 +401,29 @@ class CacheModel(IoRules):
     def open_requests(self, slice_index=None):
         indices = range(self.build.slices) if slice_index is None else [slice_index]
         return [request for index in indices for request in self.slices[index].requests.values()]
+
+    # Maintenance commands and counters
+
+    @_checked
+    def maint_command(self, slice_index, op, set_index, way):
+        """A maintenance command that MAINT_CMD accepted for a slice."""
+        self.maint.command(self, slice_index, op, set_index, way)
+
+    @_checked
+    def maint_response(self, slice_index, word):
+        """The oldest maintenance response of a slice, read and removed."""
+        return self.maint.response(self, slice_index, word)
+
+    def maint_refuses(self, slice_index):
+        """True when a MAINT_CMD write with GO for the slice must end with PSLVERR."""
+        return self.maint.refuses(slice_index)
+
+    def counter(self, slice_index, part, name):
+        """HITS, MISSES, STASHES or STASH_MEMORY as the events count them."""
+        return self.maint.counter(slice_index, part, name)
+
+    def counter_written(self, slice_index, part, name, value):
+        self.maint.counter_written(slice_index, part, name, value)
 
     # Golden store
 
@@ -970,6 +999,7 @@ class CacheModel(IoRules):
                 self._pool_fatal(slice_index, event["err_set"], event["err_way"])
         elif kind == EventKind.ERROR:
             self._flag("payload", slice_index, None, "EvError with error code 0")
+        self.maint.event(self, slice_index, event)
         if kind == EventKind.INIT_DONE:
             self._check("reset", not state.init_done, slice_index, None,
                         "second EvInitDone without a reset")
@@ -987,8 +1017,24 @@ class CacheModel(IoRules):
             state.deleted.add(place)
             old = state.entries.get(place)
             if old is not None and old.valid:
-                self._remove(slice_index, place, old, event["tracker"])
-                del state.entries[place]
+                self._delete(slice_index, place, old, event["tracker"])
+
+    def _delete(self, slice_index, place, old, tracker):
+        """Take a deleted entry out of the shadow.
+
+        An uncorrectable tag entry keeps its occupancy and its pool entry until reset,
+        and its holders are not invalidated, so it leaves no record to check.
+        """
+        state = self.slices[slice_index]
+        del state.entries[place]
+        if self.maint.is_fatal(slice_index, place):
+            if state.where.get(old.line) == place:
+                del state.where[old.line]
+            return
+        self._remove(slice_index, place, old, tracker)
+        held = state.pool.get(old.payload) if old.mode == DirMode.POOL else None
+        if held is not None and held.line == old.line:
+            del state.pool[old.payload]
 
     def _no_alloc_event(self, slice_index, event):
         """An EvNoAlloc of a core read names an open read of the line that the slice does not hold."""
@@ -1088,11 +1134,12 @@ class CacheModel(IoRules):
             elsewhere = state.where.get(new.line)
             self._check("outcome", elsewhere is None or elsewhere == place, slice_index, line,
                         f"line in way {way} and in way {elsewhere[1] if elsewhere else 0}")
-            self._check("deleted", place not in state.deleted, slice_index, line,
-                        f"deleted entry set {set_index} way {way} holds a line")
         # Check an allocation against the partition rules
         placed = new.valid and (not old.valid or old.line != new.line)
         if placed:
+            # A line that a bad map row found in its way stays, and only a new line is flagged
+            self._check("deleted", place not in state.deleted, slice_index, line,
+                        f"deleted entry set {set_index} way {way} holds a line")
             # A stash is placed by a fill pass, which reports alloc clear
             alloc = int(event["opcode"] != ReqOp.IO_WRITE)
             self._check("payload", event["alloc"] == alloc and event["hit"] == 0, slice_index, line,
@@ -1600,4 +1647,5 @@ class CacheModel(IoRules):
                 kept = kept or any(value == "M" for value in dict(holders(line)).values())
             self._check("quiescence", kept, None, line,
                         "the newest value is neither in memory nor in a dirty copy")
+        self.maint.finish(self)
         return list(self.violations)
