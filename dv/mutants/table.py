@@ -29,6 +29,7 @@ UNITS = {
     "rsp_out": ["rtl/kls_rsp_out.sv"],
     "stash": ["rtl/kls_stash.sv", "rtl/kls_io_rsp.sv", "rtl/kls_io_wdata.sv"],
     "delete": ["rtl/kls_delete.sv"],
+    "maint": ["rtl/kls_maint.sv", "rtl/kls_suspect.sv"],
     "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv"],
     "lib": ["rtl/lib/*.sv"],
 }
