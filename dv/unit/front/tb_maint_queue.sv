@@ -104,13 +104,26 @@ module tb_maint_queue;
   entry_ref_t      passes[$];
   longint unsigned result_due[$];
 
+  // A map pass carries the set, the way and the command and leaves every other field zero.
+  function automatic issue_t map_pass(issue_t seen);
+    issue_t expected;
+    expected = '0;
+    expected.tracker = trk_t'(MaintTracker);
+    expected.pass = kls_pkg::PassMaint;
+    expected.op = seen.op;
+    expected.addr = line_addr_t'(set_t'(seen.addr));
+    expected.way = seen.way;
+    expected.txn = txn_t'(kls_pkg::MaintDelete);
+    return expected;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && pass_valid && pass_ready) begin
       passes.push_back('{set: set_t'(pass.addr), way: pass.way});
       result_due.push_back(cycle + PassToResult);
-      if (pass.pass != kls_pkg::PassMaint || pass.tracker != trk_t'(MaintTracker) ||
-          pass.txn[1:0] != kls_pkg::MaintDelete) begin
-        $display("tb_maint_queue: ERROR at cycle %0d: map pass %p is no deletion", cycle, pass);
+      if (pass != map_pass(pass)) begin
+        $display("tb_maint_queue: ERROR at cycle %0d: map pass %p, expected %p", cycle, pass,
+                 map_pass(pass));
         errors++;
       end
     end
