@@ -101,7 +101,7 @@ module tb_maint_queue;
 
   // Record every map pass and answer it as a way that is already deleted
   // That answer ends a deletion at its map pass, so each request shows as exactly one pass.
-  entry_ref_t      passes[$];
+  entry_ref_t      passes    [$];
   longint unsigned result_due[$];
 
   // A map pass carries the set, the way and the command and leaves every other field zero.
@@ -168,8 +168,13 @@ module tb_maint_queue;
     foreach (expected[index]) begin
       if (index < passes.size()) begin
         check(passes[index] == expected[index], $sformatf(
-              "pass %0d for set %0d way %0d, expected set %0d way %0d", index,
-              passes[index].set, passes[index].way, expected[index].set, expected[index].way));
+              "pass %0d for set %0d way %0d, expected set %0d way %0d",
+              index,
+              passes[index].set,
+              passes[index].way,
+              expected[index].set,
+              expected[index].way
+              ));
       end
     end
     passes.delete();
