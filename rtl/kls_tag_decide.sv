@@ -689,7 +689,7 @@ module kls_tag_decide #(
         end
       end
       for (int unsigned way = 0; way < Ways; way++) begin
-        if (s3_q.row.fatal[way]) begin
+        if (s3_q.row.fatal[way] && !s3_q.row.deleted[way]) begin
           s4_d.tag_error = 1'b1;
           s4_d.tag_error_code = kls_pkg::ErrTagFatal;
           s4_d.tag_error_way = way_t'(way);

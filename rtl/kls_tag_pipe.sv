@@ -400,6 +400,18 @@ module kls_tag_pipe #(
 
   assign s2_tag = s2_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth];
 
+  // Report a corrected tag entry once
+  // A row that a write ahead replaces, or whose corrected entries the pass in S3 writes back,
+  // no longer holds the error, and the tag of a deleted way is not checked.
+  logic      s2_row_from_ram;
+  way_mask_t s2_corrected_ahead;
+
+  assign s2_row_from_ram = !(w1_bypass_q.write && w1_bypass_q.set == s2_q.set) &&
+      !(s5_bypass_q.write && s5_bypass_q.set == s2_q.set) &&
+      !(s4_q.valid && s4_q.write && s4_q.set == s2_q.set);
+  assign s2_corrected_ahead = !s2_row_from_ram ? '1 :
+      (s3_q.valid && !s3_q.init && s3_q.set == s2_q.set) ? s3_q.corrected : '0;
+
   always_comb begin
     s2_bypassed = s2_row_read;
     if (w1_bypass_q.write && w1_bypass_q.set == s2_q.set) begin
@@ -562,7 +574,7 @@ module kls_tag_pipe #(
     s3_d.same_set_ahead = s3_q.set == s2_q.set;
     s3_d.hits_ahead = s2_hits_ahead;
     s3_d.way_select = way_mask_t'(1) << s2_q.op.way;
-    s3_d.corrected = s2_corrected;
+    s3_d.corrected = s2_corrected & ~s2_row_read.deleted & ~s2_corrected_ahead;
     s3_d.map_corrected = s2_map_corrected && !s2_row_read.map_fatal;
     s3_d.credit = credit_q[s2_q.op.tracker];
     s3_d.pool_known = s2_pool_known;
