@@ -54,7 +54,7 @@ First review
      - A partition with no reserved trackers floods denied stashes, fills the writeback buffer, and other partitions' operations replay without end.
      - starvation
      - An operation missing a resource sleeps until one frees. Four writeback entries are reserved for evictions and one for deletions.
-     - writeback-class checks in the memory-port testbench; the stash flood test waits for the stash engine (not yet built)
+     - writeback-class checks in the memory-port testbench; ``test_io.stash_flood_beside_hits`` (``top_io_stash_flood``), which bounds the other partitions' waits at 3,000 cycles
    * - 9
      - A partition at its maximum takes an invalid way and exceeds the maximum, or a partition below its minimum cannot replace its own lines.
      - quota violation, unreplaceable lines
@@ -64,7 +64,7 @@ First review
      - A deletion written during the initialization sweep is cleared by the sweep, and requests allocate the entry.
      - deleted entry allocated
      - Deletion commands are queued until the sweep ends, and the request ports open only after software sets the enable bit.
-     - initialization unit testbench (queueing); ``test_review.deletion_list_during_initialization`` fails until line deletion is built
+     - initialization unit testbench (queueing); ``test_review.deletion_list_during_initialization`` (``top_review_deletion``)
    * - 11
      - With a 256-bit data channel a read hit takes four cycles, and back-to-back hits miss the 14-cycle latency.
      - target miss
@@ -74,7 +74,7 @@ First review
      - Fills and replays of three streaming partitions take every pipeline slot from a fourth partition.
      - target miss
      - Resource sleeps, and S0 alternates between new requests and tracker passes.
-     - isolation test (waits for stashing)
+     - ``test_isolation`` (``top_isolation``)
    * - 13
      - Writeback entries held until the B response limit a write stream to 40% of the bus.
      - target miss
@@ -132,7 +132,7 @@ Second review
      - A partition at its maximum whose way mask moved to empty ways can never allocate again, because its old lines outside the mask are protected by its minimum.
      - quota lock-up
      - A miss at the maximum with no own line inside the mask evicts one of the partition's own lines outside the mask in the background. The rule is in the specification.
-     - not built yet (partition accounting)
+     - ``test_deletion.background_eviction_at_maximum`` (``top_background_evict``) and ``test_maint.evict_at_maximum``
 
 Review of the changes
 ---------------------
@@ -167,7 +167,7 @@ The fixes above, and the ingress changes made while the fairness target was meas
      - A partition that keeps its ingress entries full with core requests never has two entries free, so its I/O requests never enter.
      - starvation
      - Not fixed yet, because the I/O path is not built. The I/O port of a partition must take turns with its core port when one entry is free.
-     - not built yet
+     - unit testbench of the ingress (``front_ingress``); the I/O tests of ``top_io_random`` run beside full core traffic
    * - C5
      - With one valid and a ready bit per partition, a sender that may not withdraw a request blocks every partition behind one whose ready is low.
      - hang across partitions
@@ -272,94 +272,94 @@ The I/O channels, stashing, line deletion and restore, the suspect table, poison
      - Partition *t* has stash quota 1, and two permitted IoWrites of different lines in set X are decided one cycle apart. The first chooses the invalid way 2 at S3, but the entry shows no stashed line until its fill pass. The second counts no stashed line of *t* in set X and allocates way 3. Both fills write stashed lines, so the set holds two. An in-place stash that waits for its snoop acks races in the same way.
      - quota violation
      - Add to the interface specification that a stash counts against the quota of its set from its allocation decision, as occupancy does. The trackers record the set and target of a stash at S3, and the S1 compare adds the active stash allocations of that set and target to the count.
-     - to be written
+     - reference model rule in ``top_io_random`` and ``top_io_stash`` (the model counts a stash from its allocation decision); no directed race test
    * - S2
      - Partition *p* at its maximum misses in set X, and the maintenance tracker starts the background eviction of *p*'s line V in way 5, which core 1 owns. While the SnpInvalidate is out, core 2 sends ReadShared for V. Only the victim of a miss makes a request wait, so the read hits way 5, snoops core 1 and receives DataShared. The eviction then invalidates the entry, and core 2 holds V with no directory state, so a later write of V never snoops it.
      - data corruption
      - Add to the interface specification that a request that finds the line of a background eviction waits until the eviction is done and then misses, as for the victim of a miss. The eviction waits for the requests to its line admitted before it started.
-     - to be written
+     - to be written (``top_background_evict`` has no read of the evicted line during the eviction)
    * - S3
      - A deletion of set X, way 3, which holds line L, sets its map bit while core 1's ReadShared of L waits for its CompAck. Core 2's ReadShared of L is admitted next. When it finds L in way 3 it waits for the deletion, and the deletion waits until no request to L is active, so neither moves. If the rule's "after that" is read as the end of the wait instead, requests that arrive meanwhile still take effect, a hot line keeps one active at all times and the deletion never runs. Every later command and suspect deletion queues behind it.
      - hang
      - Add to the interface specification that the deletion takes a place in the admission order of its line. When it reads the entry after setting the bit, it links behind the requests to that line admitted before, and requests admitted later wait behind it and then miss.
-     - to be written
+     - ``test_deletion.deletion_waits_for_holder`` (``top_delete_protocol``)
    * - S4
      - Core 2's ReadUnique of L, which core 1 holds modified in way W, sends SnpInvalidate. A double-bit upset then hits the tag of W, and a miss of another line in the set finds it uncorrectable, so W is deleted at once. Core 1 acks with its data, and core 2's completion pass finds no entry. If it sends DataUnique, core 2 owns a line that the slice does not hold, and its later WriteBack is dropped as not present. The tracker still held the address and directory state that the rule calls lost. The deletion at once also bypasses the maintenance tracker, although only a command or the suspect table deletes, and adds a second tag change to the miss's own commit.
      - data loss
      - Add to the interface specification that only an uncorrectable entry that no tracker holds is deleted at once. An entry that a tracker holds, as its line or its victim, is rewritten from that tracker's record by its next pass and then deleted by a queued deletion with writeback and back-invalidation. The specification should also say when each of these reports EvDeleted.
-     - to be written
+     - ``test_deletion.uncorrectable_tag`` (``top_ecc``) for an entry that no request holds; the held case is to be written
    * - S5
      - Way 3 of a busy set X has a stuck tag bit. Every pass over set X reports ErrTagCorrected for way 3 and writes it back in vain, so the suspect table deletes it after three passes. Nothing exempts the tag of a deleted way, which is still read and checked with its set, so the reports go on. The table takes (X, 3) again and asks for its deletion every three passes, the maintenance tracker stays busy deleting a deleted entry, and the reports fill the error queue, which then drops other units' reports. A stuck double-bit error does the same with ErrTagFatal and an EvDeleted per pass.
      - lost reports, maintenance starvation
      - Add to the interface specification that the check result of a deleted way's tag entry is neither reported nor written back, and it does not reach the suspect table.
-     - to be written
+     - to be written (built: the tag check of a deleted way is masked at S2)
    * - S6
      - One upset flips a bit of the tag of way 3 in set X, and hits to other lines of set X enter S0 in five consecutive cycles. The first corrects the row and writes it back at S4, but the other four read the array before that write and find the same error at S2. If each reports it, as the rule that every corrected error is reported and recorded says, the suspect table counts three errors within a few cycles and deletes a good entry after one transient upset.
      - spurious deletion
      - Add to the interface specification that an upset is reported once. An operation that receives the row of an earlier operation's write-back through the bypass or the S3 compare drops its own report of that row.
-     - to be written
+     - to be written (built: reports of a bypassed row, and of a row whose correction the pass ahead writes back, are dropped at S2)
    * - S7
      - A corrected data word leaves S5 in the cycle in which another operation finds a corrected tag error at S2. The suspect table takes one report per cycle, so one error is never counted, although every corrected error must be recorded. ErrSuspectFull has no place in the stated order of the reports of one cycle, and it is not said whether a corrected error whose report the full error queue drops still reaches the table.
      - missed deletion, ambiguity
      - Feed the table from the units ahead of the error queue, with one input per source or a short queue, and count a report that the error queue drops. The interface specification must place the suspect table as the ninth and last source of the error queue, with ErrSuspectFull carrying the set and way of the dropped error.
-     - to be written
+     - ``test_deletion.suspect_pool_error_names_tag_way`` (``top_suspect``); the ninth source is not built
    * - S8
      - The plan keeps a five-bit tick per suspect entry and expires the entry when the current tick is more than 16 ticks past it. An entry takes one error at cycle 0 and no more. At cycle 2\ :sup:`21` the five-bit difference is 0 again, so unless the entry was freed when it expired it is live again with a count of 1, and two more errors delete the entry.
      - spurious deletion
-     - Clear an entry in the cycle in which it expires, from a compare of every entry in every cycle. No change to the interface specification.
-     - to be written (suspect unit testbench past 2\ :sup:`21` cycles)
+     - Clear an entry in the cycle in which it expires, from a compare of every entry in every cycle. No change to the interface specification. The suspect table was found to do this already: every entry's age is compared in every cycle, and an entry is freed in the cycle after its age passes 16 ticks.
+     - ``front_suspect`` (both ends of the window); past 2\ :sup:`21` cycles to be written
    * - S9
      - An IoWrite on tracker 5 stashes line L for core 1 and sends IoRspComp before its StashHint, which the specification allows. If the tracker retires then, core 1's ReadShared of L can be answered before the StashHint leaves, so core 1 receives a snoop between its data and its CompAck, which the ordering rules exclude. A design that frees the ack state at retirement can also count the StashHint's AckNoData as core 1's ack of a new snoop from the reused tracker 5.
      - ordering violation, ambiguity
      - Add to the interface specification that an IoWrite that sends a StashHint retires only after the ack of the hint. The IoRspComp may still go first.
-     - to be written
+     - ``test_io.stash_hint_target`` (``top_io_stash``)
    * - S10
      - Partition *p* has ``PART_ENTRIES.MAX`` 32 and its cores always offer requests. Each admission frees one entry, which the core port takes in the cycle in which it becomes available, so *p* never has two entries free and its I/O port never opens. Its I/O requests, stashes on its behalf included, wait for ever. This is row C4, which the new I/O text leaves open.
      - starvation
      - Add to the interface specification that when exactly one entry fits, the slice opens the core port and the I/O port of the partition in alternate cycles.
-     - to be written
+     - unit testbench of the ingress (``front_ingress``)
    * - S11
      - Of the 16 writeback entries, four are kept for evictions and one for deletions, so I/O memory writes and no-allocate unique reads share 11. A no-allocate unique read holds its entry from its lookup until its CompAckData is written, about 170 cycles. Three partitions with empty way masks hold four each, which is 12, so every I/O memory write and no-allocate unique read of the other partitions waits about 170 cycles for an entry. This holds in both builds, so the bound per partition does not close row C6.
      - starvation across partitions
      - In the interface specification, bound the no-allocate unique reads of all partitions together as well, for example to seven entries, so that four stay for I/O memory writes.
-     - to be written
+     - ``test_review2.noalloc_unique_bound`` (``top_review2_wb_bound``), unit test ``core_wb_bound``
    * - S12
      - The sender of an IoWrite sends beats 0, 1, 1 and 3, the last with ``last`` set. Nothing states whether the slice decides the write at ``last`` or waits for beat 2. If it waits, the write never completes, its line stays locked, and every later request to the line holds a tracker until none is left, although malformed input must never hang the slice.
      - hang on malformed input
      - Add to the interface specification that the write is decided at the fourth beat received for the tracker. A beat whose index or ``last`` bit does not match its position is written at its position and poisoned, and the mismatch is logged as ``ErrBadWriteData``.
-     - to be written
+     - ``test_io.malformed_io_input`` (``top_io_read``), unit test ``chan_io_wdata``
    * - S13
      - A denied stash with beat 2 poisoned is written to memory with WUSER set. A later ReadShared misses and reads the line from memory. The R channel has no user bit, so beat 2 returns with RRESP OKAY and reaches the core unpoisoned. The specification does not say what the memory returns for a beat written with WUSER set, so the memory model and the tests will differ.
      - data corruption (poison lost)
      - State in the interface specification what the memory must return, for example RRESP SLVERR for a beat written with WUSER set, or add a user bit to ``axi_r_t``. The testbench memory must follow it.
-     - to be written
+     - ``test_deletion.poison_in_slice_and_memory`` (``top_ecc``); the testbench memory answers SLVERR for beats written with WUSER set
    * - S14
      - Way 4 of set X is deleted at once after ErrTagFatal, and software then restores (X, 4). The specification says that an uncorrectable entry is not used again until reset, and also that a restored entry, which is invalid, can be allocated from the next request on. Its check bits are still bad, so unless the restore rewrites the entry, the next pass over set X reports ErrTagFatal and deletes it again.
      - ambiguity
      - Choose one rule in the interface specification. Either a restore writes the tag entry invalid with good check bits, while the lost line's occupancy and pool entry stay counted until reset, or a restore of an uncorrectable entry is answered ``NOT_SERVED``.
-     - to be written
+     - ``test_deletion.restore_deleted_entry`` (``top_delete_restore``)
    * - S15
      - In the small build, software writes ``MAINT_CMD`` with ``WAY`` 9 and ``OP`` 0. The register map gives no case in which a command is answered ``NOT_SERVED``, so one design answers it and another uses the low three bits and deletes way 1.
      - ambiguity, wrong entry deleted
      - List in the register map the cases answered ``NOT_SERVED``, a way at or above the ways of the build among them.
-     - to be written
+     - unit test ``front_maint``
    * - S16
      - The suspect table deletes (X, 6) after three corrected errors. Its entry is freed at the request, the EvDeleted appears only on the event port, and no register, log or interrupt records it. Software cannot add the entry to its deletion list, so after the next reset the entry is allocated again until it shows three more errors, and a row rebuilt after an ErrMapFatal in set X loses it.
      - lost report
      - Report a suspect deletion to software, in the interface specification and the register map, for example as error code 15, which sets ``IRQ_STATUS`` and the error log, with a per-slice count and the set and way of the last one.
-     - to be written
+     - ``test_deletion.suspect_three_errors_within_window`` (``top_suspect``), ``test_maint.suspect_deletes_third_error`` (``top_maint``)
    * - S17
      - Software follows the typical start of the register map with six deletions for slice 0. The fifth command written during the sweep gets ``PSLVERR``, because no command is answered before the sweep ends. With four, software can still set ``CTRL.ENABLE`` as soon as ``INIT_DONE`` rises while the queued deletions run, and a miss can allocate a listed entry before its bit is set.
      - defective entry allocated
      - Change the typical start in the register map so that software writes the deletion list, reads the ``DONE`` response of every deletion after the sweep, and only then sets ``CTRL.ENABLE``.
-     - to be written
+     - register map, Initialization
    * - S18
      - Partition *p* has ways 0 to 3 of every set to itself and ``PART_LINES.MAX`` 512. It fills sets 0 to 127 and then works in sets 512 to 1023. At its maximum it may replace only its own lines, none are in those sets, and no other partition may replace *p*'s lines in ways 0 to 3, so every miss of *p* is served no_alloc until it returns to sets 0 to 127. The background eviction takes only own lines of the same set, so a way-mask change that leaves *p*'s old lines in other sets locks *p* out in the same way.
      - allocation lock-up
      - Either the background eviction also evicts *p*'s lines in other sets, with the maintenance tracker walking the sets one per pass from a pointer per partition, or the interface specification states that a partition at its maximum allocates only in sets that hold its lines, so that ``MAX`` below the capacity of its mask can lock it out.
-     - to be written
+     - interface specification, Allocation (limit stated); no test
    * - S19
      - A stash into an invalid way needs no snoop and has its data, so a design can write the stashed line in the commit that allocates the way, which the one or two passes per stash of the plan allow. That EvCommit has ``alloc`` set, and ``STASHES`` counts only I/O writes with ``alloc`` clear, so the stash is not counted.
      - wrong count
      - State in the interface specification that an allocating stash always writes its line in a separate fill pass, or ``STASHES`` counts each IoWrite once, in the commit that writes its data, whatever ``alloc`` shows.
-     - to be written
+     - ``test_io.stash_hit_in_place`` and the stash cases of ``top_io_stash`` (the model requires ``alloc`` clear on the fill)
