@@ -69,7 +69,6 @@ module kls_suspect #(
   logic   [      Entries-1:0] free;
   logic                       any_hit;
   logic                       any_free;
-  index_t                     hit_index;
   index_t                     free_index;
   logic                       allocate;
   logic                       bump;
@@ -103,15 +102,11 @@ module kls_suspect #(
     end
   end
 
-  // Pick the lowest matching, free and waiting entries
+  // Pick the lowest free and waiting entries
   always_comb begin
-    hit_index       = '0;
     free_index      = '0;
     requested_index = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (hit[entry]) begin
-        hit_index = index_t'(entry);
-      end
       if (free[entry]) begin
         free_index = index_t'(entry);
       end
@@ -126,7 +121,8 @@ module kls_suspect #(
   assign any_requested = |(live & requested_q);
 
   // Count, allocate or drop the reported error
-  assign bump = err_valid_i && any_hit && !requested_q[hit_index];
+  // At most one live entry holds a set and way, so the matching entry counts by its own enable
+  assign bump = err_valid_i && any_hit && !(|(hit & requested_q));
   assign allocate = err_valid_i && !any_hit && any_free;
   assign drop = err_valid_i && !any_hit && !any_free;
 
@@ -170,10 +166,12 @@ module kls_suspect #(
         valid_q[del_index]     <= 1'b0;
         requested_q[del_index] <= 1'b0;
       end
-      if (bump) begin
-        count_q[hit_index] <= count_q[hit_index] + 1'b1;
-        if (count_q[hit_index] + 1'b1 == DeleteCount) begin
-          requested_q[hit_index] <= 1'b1;
+      for (int entry = 0; entry < Entries; entry++) begin
+        if (bump && hit[entry]) begin
+          count_q[entry] <= count_q[entry] + 1'b1;
+          if (count_q[entry] + 1'b1 == DeleteCount) begin
+            requested_q[entry] <= 1'b1;
+          end
         end
       end
       if (allocate) begin
