@@ -103,7 +103,9 @@ module kls_ingress #(
   logic                                         io_take;
   logic                                         core_push;
   logic                                         io_push;
+  (* keep *)
   part_vec_t                                    core_arrive;
+  (* keep *)
   part_vec_t                                    io_arrive;
   logic       [           1:0]                  push_count;
 
@@ -185,10 +187,14 @@ module kls_ingress #(
   assign io_push = io_take && io_known;
   assign push_count = 2'(core_push) + 2'(io_push);
 
+  // Decode each arrival against its own partition's ready bit
+  // The arrival bits are kept as nets, so synthesis does not rebuild them from the ready mux, and
+  // the accounting only selects among outcomes after the request ports.
   always_comb begin
     for (int part = 0; part < Partitions; part++) begin
-      core_arrive[part] = core_push && (core_part == part_t'(part));
-      io_arrive[part]   = io_push && (io_part == part_t'(part));
+      core_arrive[part] = core_req_valid_i && core_known && core_ready_q[part] &&
+          (core_part == part_t'(part));
+      io_arrive[part] = io_req_valid_i && io_known && io_ready_q[part] && (io_part == part_t'(part));
       arrive_idle[part] = (core_arrive[part] || io_arrive[part]) && !nonempty_q[part];
     end
   end
@@ -270,14 +276,10 @@ module kls_ingress #(
       .init_done_i   (init_done_i),
       .part_cfg_i    (part_cfg_i),
       .weight_o      (weights_q),
-      .core_push_i   (core_push),
-      .core_part_i   (core_part),
       .core_arrive_i (core_arrive),
-      .io_push_i     (io_push),
-      .io_part_i     (io_part),
       .io_arrive_i   (io_arrive),
       .grant_i       (grant),
-      .free_after_i  (free_after),
+      .free_count_i  (free_count_q),
       .retire_valid_i(retire_valid_i),
       .retire_part_i (retire_part_i),
       .queue_count_o (queue_count_q),

@@ -16,14 +16,10 @@ module kls_ingress_account #(
     output logic      [Cfg.partitions-1:0][3:0] weight_o,
 
     // Arrivals, grants and retirements
-    input logic                                core_push_i,
-    input logic [kls_pkg::part_width(Cfg)-1:0] core_part_i,
     input logic [          Cfg.partitions-1:0] core_arrive_i,
-    input logic                                io_push_i,
-    input logic [kls_pkg::part_width(Cfg)-1:0] io_part_i,
     input logic [          Cfg.partitions-1:0] io_arrive_i,
     input logic [          Cfg.partitions-1:0] grant_i,
-    input logic [              CountWidth-1:0] free_after_i,
+    input logic [              CountWidth-1:0] free_count_i,
     input logic                                retire_valid_i,
     input logic [kls_pkg::part_width(Cfg)-1:0] retire_part_i,
 
@@ -49,96 +45,126 @@ module kls_ingress_account #(
   typedef logic [SumWidth-1:0] sum_t;
 
   // Entry state
-  count_t     [Partitions-1:0]                  queue_count_q;
-  count_t     [Partitions-1:0]                  entry_reserved_q;
-  count_t     [Partitions-1:0]                  entry_shared_q;
-  count_t                                       entry_shared_total_q;
-  count_t                                       entry_shared_size_q;
-  part_vec_t                                    nonempty_q;
-  part_vec_t                                    core_ready_q;
-  part_vec_t                                    io_ready_q;
-  logic                                         io_turn_q;
+  count_t     [Partitions-1:0]                       queue_count_q;
+  count_t     [Partitions-1:0]                       entry_reserved_q;
+  count_t     [Partitions-1:0]                       entry_shared_q;
+  count_t                                            entry_shared_total_q;
+  count_t                                            entry_shared_size_q;
+  part_vec_t                                         nonempty_q;
+  part_vec_t                                         core_ready_q;
+  part_vec_t                                         io_ready_q;
+  logic                                              io_turn_q;
 
   // Registered configuration
-  count_t     [Partitions-1:0]                  reserved_entries_q;
-  count_t     [Partitions-1:0]                  max_entries_q;
-  trk_count_t [Partitions-1:0]                  reserved_trackers_q;
-  trk_count_t [Partitions-1:0]                  max_trackers_q;
-  logic       [Partitions-1:0][WeightWidth-1:0] weights_q;
+  count_t     [Partitions-1:0]                       reserved_entries_q;
+  count_t     [Partitions-1:0]                       max_entries_q;
+  trk_count_t [Partitions-1:0]                       reserved_trackers_q;
+  trk_count_t [Partitions-1:0]                       max_trackers_q;
+  logic       [Partitions-1:0][WeightWidth-1:0]      weights_q;
 
   // Departures still to be counted
-  part_vec_t                                    popped_q;
+  part_vec_t                                         popped_q;
 
   // Tracker credit state
-  trk_count_t [Partitions-1:0]                  tracker_reserved_q;
-  trk_count_t [Partitions-1:0]                  tracker_shared_q;
-  trk_count_t                                   tracker_shared_total_q;
-  trk_count_t                                   tracker_shared_size_q;
-  part_vec_t                                    credit_q;
+  trk_count_t [Partitions-1:0]                       tracker_reserved_q;
+  trk_count_t [Partitions-1:0]                       tracker_shared_q;
+  trk_count_t                                        tracker_shared_total_q;
+  trk_count_t                                        tracker_shared_size_q;
+  part_vec_t                                         credit_q;
 
   // Entry accounting
-  count_t     [Partitions-1:0]                  arrivals;
-  part_vec_t                                    pop_shared;
-  count_t     [Partitions-1:0]                  reserved_left;
-  count_t     [Partitions-1:0]                  shared_left;
-  part_vec_t                                    first_shared;
-  part_vec_t                                    second_shared;
-  count_t     [Partitions-1:0]                  to_shared;
-  logic                                         same_part;
-  logic                                         core_to_shared;
-  logic                                         io_to_shared;
+  part_vec_t                                         pop_shared;
+  count_t     [Partitions-1:0]                       reserved_left;
+  count_t     [Partitions-1:0]                       shared_left;
+  part_vec_t                                         first_shared;
+  part_vec_t                                         second_shared;
+
+  // Outcomes of zero, one and two arrivals or shared entries taken
+  // These nets are kept. Otherwise synthesis moves their sums and compares behind the select,
+  // which puts them back on the path from the request ports.
+  (* keep *)
+  count_t     [Partitions-1:0][            2:0]      reserved_after;
+  (* keep *)
+  count_t     [Partitions-1:0][            2:0]      shared_after;
+  (* keep *)
+  count_t     [           2:0]                       shared_total_after;
+  count_t     [           2:0]                       shared_room_after;
+  (* keep *)
+  logic       [Partitions-1:0][            2:0][2:0] one_fits;
+  (* keep *)
+  logic       [Partitions-1:0][            2:0][2:0] two_fit;
+  (* keep *)
+  logic       [           2:0]                       one_free;
+  (* keep *)
+  logic       [           2:0]                       two_free;
+
+  // This cycle's arrivals
+  logic                                              core_push;
+  logic                                              io_push;
+  logic                                              core_to_shared;
+  logic                                              io_to_shared;
+  logic                                              one_push;
+  logic                                              two_pushes;
+  logic                                              one_taken;
+  logic                                              two_taken;
+  logic                                              one_free_now;
+  logic                                              two_free_now;
 
   // Tracker accounting
-  part_vec_t                                    retire_hit;
-  part_vec_t                                    retire_shared;
-  trk_count_t [Partitions-1:0]                  tracker_reserved_left;
-  trk_count_t [Partitions-1:0]                  tracker_shared_left;
-  part_vec_t                                    takes_shared;
-  trk_count_t                                   tracker_shared_base;
-  logic                                         grant_to_shared;
+  part_vec_t                                         retire_hit;
+  part_vec_t                                         retire_shared;
+  trk_count_t [Partitions-1:0]                       tracker_reserved_left;
+  trk_count_t [Partitions-1:0]                       tracker_shared_left;
+  part_vec_t                                         takes_shared;
+  trk_count_t                                        tracker_shared_base;
+  logic                                              grant_to_shared;
 
   // Next state
-  count_t     [Partitions-1:0]                  queue_count_d;
-  count_t     [Partitions-1:0]                  entry_reserved_d;
-  count_t     [Partitions-1:0]                  entry_shared_d;
-  count_t                                       entry_shared_total_d;
-  part_vec_t                                    core_ready_d;
-  part_vec_t                                    io_ready_d;
-  trk_count_t [Partitions-1:0]                  tracker_reserved_d;
-  trk_count_t [Partitions-1:0]                  tracker_shared_d;
-  trk_count_t                                   tracker_shared_total_d;
-  part_vec_t                                    credit_d;
-  sum_t                                         reserved_entry_sum;
-  sum_t                                         reserved_tracker_sum;
+  count_t     [Partitions-1:0]                       queue_count_d;
+  count_t     [Partitions-1:0]                       entry_reserved_d;
+  count_t     [Partitions-1:0]                       entry_shared_d;
+  count_t                                            entry_shared_total_d;
+  part_vec_t                                         core_ready_d;
+  part_vec_t                                         io_ready_d;
+  trk_count_t [Partitions-1:0]                       tracker_reserved_d;
+  trk_count_t [Partitions-1:0]                       tracker_shared_d;
+  trk_count_t                                        tracker_shared_total_d;
+  part_vec_t                                         credit_d;
+  sum_t                                              reserved_entry_sum;
+  sum_t                                              reserved_tracker_sum;
 
   // Split arrivals between reserved and shared entries
   // A departure gives back a shared entry before a reserved one, and arrivals take reserved
   // entries first. Each departure is counted here one cycle after its grant, which keeps the
   // arbiter off the ready path and can only keep a port closed one cycle longer.
   always_comb begin
+    count_t to_shared;
     for (int part = 0; part < Partitions; part++) begin
-      arrivals[part] = count_t'(core_arrive_i[part]) + count_t'(io_arrive_i[part]);
       pop_shared[part] = popped_q[part] && (entry_shared_q[part] != '0);
       reserved_left[part] = entry_reserved_q[part] - count_t'(popped_q[part] && !pop_shared[part]);
       shared_left[part] = entry_shared_q[part] - count_t'(pop_shared[part]);
       first_shared[part] = (reserved_left[part] >= reserved_entries_q[part]);
       second_shared[part] = (reserved_left[part] + count_t'(1) >= reserved_entries_q[part]);
-      to_shared[part] = count_t'(arrivals[part] != '0 && first_shared[part]) +
-          count_t'(arrivals[part] == count_t'(2) && second_shared[part]);
-      entry_reserved_d[part] = reserved_left[part] + arrivals[part] - to_shared[part];
-      entry_shared_d[part] = shared_left[part] + to_shared[part];
-      queue_count_d[part] = queue_count_q[part] - count_t'(grant_i[part]) + arrivals[part];
+      for (int arrivals = 0; arrivals < 3; arrivals++) begin
+        to_shared = count_t'(arrivals != 0 && first_shared[part]) +
+            count_t'(arrivals == 2 && second_shared[part]);
+        reserved_after[part][arrivals] = reserved_left[part] + count_t'(arrivals) - to_shared;
+        shared_after[part][arrivals] = shared_left[part] + to_shared;
+      end
     end
   end
 
-  // Total the shared entries from the two arrivals and the departure
-  assign same_part = core_push_i && io_push_i && (core_part_i == io_part_i);
-  assign core_to_shared = core_push_i && first_shared[core_part_i];
-  assign io_to_shared = io_push_i && (same_part ? second_shared[io_part_i] : first_shared[io_part_i]);
-  assign entry_shared_total_d = entry_shared_total_q + count_t'(core_to_shared) +
-      count_t'(io_to_shared) - count_t'(pop_shared != '0);
+  // Total the shared entries for each number taken
+  always_comb begin
+    for (int taken = 0; taken < 3; taken++) begin
+      shared_total_after[taken] = entry_shared_total_q + count_t'(taken) -
+          count_t'(pop_shared != '0);
+      shared_room_after[taken] = (entry_shared_size_q > shared_total_after[taken]) ?
+          entry_shared_size_q - shared_total_after[taken] : '0;
+    end
+  end
 
-  // Open the ports of each partition
+  // Work out which requests fit after each outcome
   // Both channels can deliver in the cycle after a ready bit is seen. Both ports open when two
   // requests fit. When only one fits, the core port and the I/O port open in alternate cycles, so
   // the single arrival always fits and cores that keep the entries full cannot shut out I/O.
@@ -147,31 +173,86 @@ module kls_ingress_account #(
   // A partition may take a shared entry only while it holds fewer shared entries than remain
   // free. Without this threshold the partitions served least often fill the shared entries under
   // saturation, and a heavily weighted partition runs out of queued requests.
+  //
+  // The fits are worked out from registered state for every number of arrivals into the
+  // partition and of shared entries taken by all arrivals, and the arrivals only select one.
   always_comb begin
+    count_t free_left;
     count_t total;
     count_t cap_room;
     count_t reserved_room;
-    count_t shared_room;
     count_t usable_room;
-    logic   open_ports;
-    logic   one_fits;
-    logic   two_fit;
-    open_ports = enable_i && init_done_i;
-    shared_room = (entry_shared_size_q > entry_shared_total_d) ?
-        entry_shared_size_q - entry_shared_total_d : '0;
+    for (int pushes = 0; pushes < 3; pushes++) begin
+      free_left = free_count_i - count_t'(pushes);
+      one_free[pushes] = (free_left != '0);
+      two_free[pushes] = (free_left >= count_t'(2));
+    end
     for (int part = 0; part < Partitions; part++) begin
-      total = entry_reserved_d[part] + entry_shared_d[part];
-      cap_room = (max_entries_q[part] > total) ? max_entries_q[part] - total : '0;
-      reserved_room = (reserved_entries_q[part] > entry_reserved_d[part]) ?
-          reserved_entries_q[part] - entry_reserved_d[part] : '0;
-      usable_room = (shared_room > entry_shared_d[part]) ? shared_room - entry_shared_d[part] : '0;
-      one_fits = open_ports && (free_after_i != '0) && (cap_room != '0) &&
-          ((reserved_room != '0) || (usable_room != '0));
-      two_fit = open_ports && (free_after_i >= count_t'(2)) &&
-          (cap_room >= count_t'(2)) && ((reserved_room >= count_t'(2)) ||
-          (usable_room >= count_t'(2)) || ((reserved_room != '0) && (usable_room != '0)));
-      core_ready_d[part] = two_fit || (one_fits && !io_turn_q);
-      io_ready_d[part] = two_fit || (one_fits && io_turn_q);
+      for (int arrivals = 0; arrivals < 3; arrivals++) begin
+        total = reserved_after[part][arrivals] + shared_after[part][arrivals];
+        cap_room = (max_entries_q[part] > total) ? max_entries_q[part] - total : '0;
+        reserved_room = (reserved_entries_q[part] > reserved_after[part][arrivals]) ?
+            reserved_entries_q[part] - reserved_after[part][arrivals] : '0;
+        for (int taken = 0; taken < 3; taken++) begin
+          usable_room = (shared_room_after[taken] > shared_after[part][arrivals]) ?
+              shared_room_after[taken] - shared_after[part][arrivals] : '0;
+          one_fits[part][arrivals][taken] = (cap_room != '0) &&
+              ((reserved_room != '0) || (usable_room != '0));
+          two_fit[part][arrivals][taken] = (cap_room >= count_t'(2)) &&
+              ((reserved_room >= count_t'(2)) || (usable_room >= count_t'(2)) ||
+               ((reserved_room != '0) && (usable_room != '0)));
+        end
+      end
+    end
+  end
+
+  // Count the arrivals and the shared entries they take
+  // Each arrival vector holds at most one bit. An I/O request behind a core request of the same
+  // partition is tested against the second threshold.
+  assign core_push = (core_arrive_i != '0);
+  assign io_push = (io_arrive_i != '0);
+  assign core_to_shared = ((core_arrive_i & first_shared) != '0);
+  assign io_to_shared = ((io_arrive_i & ((core_arrive_i & second_shared) |
+                                         (~core_arrive_i & first_shared))) != '0);
+  assign one_push = core_push ^ io_push;
+  assign two_pushes = core_push && io_push;
+  assign one_taken = core_to_shared ^ io_to_shared;
+  assign two_taken = core_to_shared && io_to_shared;
+
+  // Select the outcome of this cycle's arrivals
+  assign entry_shared_total_d = two_taken ? shared_total_after[2] :
+      (one_taken ? shared_total_after[1] : shared_total_after[0]);
+  assign one_free_now = two_pushes ? one_free[2] : (one_push ? one_free[1] : one_free[0]);
+  assign two_free_now = two_pushes ? two_free[2] : (one_push ? two_free[1] : two_free[0]);
+
+  always_comb begin
+    logic       open_ports;
+    logic       one_arrival;
+    logic       two_arrivals;
+    logic [2:0] one_fits_now;
+    logic [2:0] two_fit_now;
+    logic       one_ok;
+    logic       two_ok;
+    open_ports = enable_i && init_done_i;
+    for (int part = 0; part < Partitions; part++) begin
+      one_arrival = core_arrive_i[part] ^ io_arrive_i[part];
+      two_arrivals = core_arrive_i[part] && io_arrive_i[part];
+      entry_reserved_d[part] = two_arrivals ? reserved_after[part][2] :
+          (one_arrival ? reserved_after[part][1] : reserved_after[part][0]);
+      entry_shared_d[part] = two_arrivals ? shared_after[part][2] :
+          (one_arrival ? shared_after[part][1] : shared_after[part][0]);
+      queue_count_d[part] = queue_count_q[part] - count_t'(grant_i[part]) +
+          count_t'(core_arrive_i[part]) + count_t'(io_arrive_i[part]);
+      one_fits_now = two_arrivals ? one_fits[part][2] :
+          (one_arrival ? one_fits[part][1] : one_fits[part][0]);
+      two_fit_now = two_arrivals ? two_fit[part][2] :
+          (one_arrival ? two_fit[part][1] : two_fit[part][0]);
+      one_ok = open_ports && one_free_now &&
+          (two_taken ? one_fits_now[2] : (one_taken ? one_fits_now[1] : one_fits_now[0]));
+      two_ok = open_ports && two_free_now &&
+          (two_taken ? two_fit_now[2] : (one_taken ? two_fit_now[1] : two_fit_now[0]));
+      core_ready_d[part] = two_ok || (one_ok && !io_turn_q);
+      io_ready_d[part] = two_ok || (one_ok && io_turn_q);
     end
   end
 
@@ -318,6 +399,12 @@ module kls_ingress_account #(
       enable_i && init_done_i
   ))
   else $error("kls_ingress_account: ready before enable and init done");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      core_arrive_i
+  ) && $onehot0(
+      io_arrive_i
+  ))
+  else $error("kls_ingress_account: more than one arrival on a channel");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    retire_valid_i |->
                    (tracker_reserved_q[retire_part_i] + tracker_shared_q[retire_part_i]) != '0)
