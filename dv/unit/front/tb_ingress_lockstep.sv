@@ -139,11 +139,12 @@ module tb_ingress_lockstep #(
   endfunction
 
   // Draw new limits for every partition
-  // The limits are drawn well past the entry count too, so the sums saturate.
+  // The limits are drawn past the entry count now and then, so the sums saturate.
   task automatic draw_limits();
     for (int part = 0; part < Partitions; part++) begin
       part_cfg[part] = '0;
-      part_cfg[part].reserved_entries = 7'(below(3) == 0 ? 0 : below(Entries / 2));
+      part_cfg[part].reserved_entries = 7'(below(3) == 0 ? 0 : (below(8) == 0 ? below(Entries / 2) :
+                                                                below(2 * Entries / Partitions)));
       part_cfg[part].max_entries = 7'(below(4) == 0 ? below(8) : below(Entries + 8));
       part_cfg[part].reserved_trackers = 6'(below(3) == 0 ? 0 : below(RequestTrackers / 2));
       part_cfg[part].max_trackers = 6'(below(RequestTrackers + 4));
