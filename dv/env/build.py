@@ -138,6 +138,7 @@ class Err(enum.IntEnum):
     BAD_ACK = 12
     BAD_WRITE_DATA = 13
     SUSPECT_FULL = 14
+    SUSPECT_DELETE = 15
 
 
 def cluster_of(core):

@@ -136,6 +136,7 @@ class SlicePort:
         self.ready_low_cycles = [0] * PARTITIONS
         self.data_count = 0
         self.error_events = []
+        self.event_log = []
         self.no_alloc_events = []
         self.snoop_log = []
         self.init_done = False
@@ -388,10 +389,12 @@ class SlicePort:
                                f"slice {self.index}: EvCommit set {event.set} for line {event.line_addr:#x}")
             self.env.touched.add(event.line_addr)
             self.env.io.on_event(self.index, event)
-        elif event.kind == EventKind.NO_ALLOC:
-            self.no_alloc_events.append(event)
-            self.env.io.on_event(self.index, event)
-        elif event.kind not in (EventKind.NONE, EventKind.ERROR, EventKind.DELETED):
+        elif event.kind in (EventKind.DELETED, EventKind.NO_ALLOC):
+            self.event_log.append(event)
+            if event.kind == EventKind.NO_ALLOC:
+                self.no_alloc_events.append(event)
+                self.env.io.on_event(self.index, event)
+        elif event.kind not in (EventKind.NONE, EventKind.ERROR):
             self.env.check(False, f"slice {self.index}: event of unknown kind {event.kind}")
 
     # Handlers of transfers
