@@ -89,6 +89,26 @@ module kls_tag_decide #(
   assign fill = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill;
   assign complete = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassComplete;
 
+  // Maintenance passes: the map pass of a command, and the deletion of a line on its tracker
+  // A map pass carries its command in the low bits of the transaction id, which it has no use for.
+  logic               maint;
+  kls_pkg::maint_op_e maint_op;
+  logic               delete_lookup;
+  logic               delete_fill;
+
+  assign maint = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassMaint;
+  assign maint_op = kls_pkg::maint_op_e'(s3_q.op.txn[1:0]);
+  assign delete_lookup = lookup && s3_q.op.op == kls_pkg::ReqDelete;
+  assign delete_fill = fill && s3_q.op.op == kls_pkg::ReqDelete;
+
+  // Scrub pass: write back a corrected line and poison the beats that could not be corrected
+  // The beats ride in the low bits of the transaction id, as the map pass's command does.
+  logic    scrub;
+  poison_t scrub_poison;
+
+  assign scrub = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassScrub;
+  assign scrub_poison = poison_t'(s3_q.op.txn);
+
   assign ahead = s4_q.valid && s4_q.write && s3_q.same_set_ahead;
   assign row = ahead ? s4_q.row : s3_q.row;
   assign hits = ahead ? s3_q.hits_ahead : s3_q.hits;
@@ -130,6 +150,10 @@ module kls_tag_decide #(
   logic                  victim_found;
   way_t                  victim_way;
   way_mask_t             victim_select;
+  way_mask_t             stale;
+  way_t                  evict_way;
+  way_mask_t             evict_select;
+  logic                  delete_hit;
   tag_entry_t            victim_entry;
   logic                  touch;
   way_t                  touch_way;
@@ -162,6 +186,7 @@ module kls_tag_decide #(
       .victim_valid_o (victim_found),
       .victim_way_o   (victim_way),
       .victim_onehot_o(victim_select),
+      .stale_o        (stale),
       .touch_valid_i  (touch),
       .touch_way_i    (touch_way),
       .repl_o         (repl_next),
@@ -208,10 +233,15 @@ module kls_tag_decide #(
   logic                io_send;
   logic                io_redo;
 
+  // Evict the line of a deletion from its own way
+  assign delete_hit = delete_lookup && hits[s3_q.op.way];
+  assign evict_way = delete_lookup ? s3_q.op.way : victim_way;
+  assign evict_select = delete_lookup ? s3_q.way_select : victim_select;
+
   always_comb begin
     victim_entry = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      victim_entry |= row.tags[way] & {$bits(tag_entry_t) {victim_select[way]}};
+      victim_entry |= row.tags[way] & {$bits(tag_entry_t) {evict_select[way]}};
     end
   end
 
@@ -249,7 +279,7 @@ module kls_tag_decide #(
       .entry_i            (entry),
       .ack_data_i         (s3_q.op.ack_data),
       .lines_i            (row.tags),
-      .victim_select_i    (victim_select),
+      .victim_select_i    (evict_select),
       .pool_vector_i      (pool_vector),
       .pool_good_i        (!pool_bad),
       .pool_draw_i        (pool_draw),
@@ -302,7 +332,7 @@ module kls_tag_decide #(
   assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
   assign io_memory = lookup && io_write && !hit && !allocate;
   assign io_fill = io_send && !data_from_buffer;
-  assign allocate = lookup && alloc && victim_found;
+  assign allocate = (lookup && alloc && victim_found) || delete_hit;
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;
@@ -367,7 +397,12 @@ module kls_tag_decide #(
 
   assign pool_retry = (pool_used && !s3_q.pool_known) ||
       (snoop_busy_i && (((lookup || complete) && snoop) || (victim_snoop && !victim_pool)));
-  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit && (pool_retry || stash_retry)) ?
+  // Retry a deletion while another tracker still holds its way
+  logic delete_retry;
+
+  assign delete_retry = delete_hit && held[s3_q.op.way];
+  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit &&
+                    (pool_retry || stash_retry || delete_retry)) ?
       kls_core_pkg::OutRetry : hazard_outcome;
 
   logic commit;
@@ -391,9 +426,10 @@ module kls_tag_decide #(
   // Update replacement and occupancy
   assign touch = commit_lookup && ((read_op && (hit || allocate)) || (io_write && allocate));
   assign touch_way = hit ? hit_way : victim_way;
-  assign alloc_commit = commit_lookup && allocate;
-  assign release_commit = (commit_lookup && victim_valid) || (commit && drop);
-  assign release_part = drop ? entry.part : victim_entry.part;
+  assign alloc_commit = commit_lookup && allocate && !delete_lookup;
+  assign release_commit = (commit_lookup && victim_valid && !delete_lookup) || (commit && drop) ||
+      (commit && delete_fill && entry.valid);
+  assign release_part = (drop || delete_fill) ? entry.part : victim_entry.part;
 
   // Build the new row and the S4 work
   always_comb begin
@@ -436,8 +472,17 @@ module kls_tag_decide #(
 
     way_bit = way_mask_t'(1) << entry_way;
 
+    // A background eviction, marked in the transaction id, ends in an invalidating EvCommit
     // Report alloc only for a core miss, because a stash fill is counted as a stash
-    if (commit && fill) begin
+    if (commit && delete_fill) begin
+      s4_d.row.tags[entry_way] = '0;
+      s4_d.tag_we |= way_bit;
+      s4_d.event_valid = 1'b1;
+      s4_d.event_deleted = !s3_q.op.txn[0];
+      s4_d.event_written = s3_q.op.txn[0];
+      s4_d.event_way = entry_way;
+      s4_d.event_old_tag = entry.tag;
+    end else if (commit && fill) begin
       s4_d.row.tags[entry_way]  = filled;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
@@ -481,6 +526,44 @@ module kls_tag_decide #(
       s4_d.repl_we  = 1'b1;
     end
 
+    // Rewrite the line that a hit read corrected, unless it left the way
+    if (scrub && entry.valid) begin
+      s4_d.row.tags[entry_way].poison = entry.poison | scrub_poison;
+      s4_d.tag_we |= way_bit;
+      s4_d.da_req = 1'b1;
+      s4_d.da_we  = 1'b1;
+      s4_d.da_way = entry_way;
+    end
+    s4_d.scrub = scrub;
+
+    // Ask for the eviction of own lines outside the mask when a miss at the maximum finds none inside
+    s4_d.evict = commit_lookup && no_alloc && stale != '0;
+    s4_d.evict_ways = stale;
+
+    // Set or clear the map bit, rewriting a row that cannot be corrected
+    s4_d.maint = maint;
+    s4_d.maint_held = held[s3_q.op.way];
+    if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore}) begin
+      if (maint_op == kls_pkg::MaintDelete) begin
+        s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) | way_bit;
+      end else begin
+        s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) & ~way_bit;
+      end
+      s4_d.row.map_fatal = 1'b0;
+    end
+    s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore};
+
+    // Delete an invalid or uncorrectable entry at once, unless a fill already holds its way
+    // Zeroing the entry ends the repeated ErrTagFatal reports of its set.
+    if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid) begin
+      s4_d.row.tags[entry_way]  = '0;
+      s4_d.row.fatal[entry_way] = 1'b0;
+      s4_d.tag_we |= way_bit;
+      s4_d.event_valid = 1'b1;
+      s4_d.event_deleted = 1'b1;
+      s4_d.event_way = entry_way;
+    end
+
     s4_d.write = s4_d.tag_we != '0 || s4_d.repl_we || s4_d.map_we;
 
     // Data array access
@@ -494,7 +577,7 @@ module kls_tag_decide #(
         s4_d.da_way = entry_way;
       end else if (need_wb_evict) begin
         s4_d.da_req = 1'b1;
-        s4_d.da_way = victim_way;
+        s4_d.da_way = evict_way;
       end
     end
 
@@ -558,7 +641,7 @@ module kls_tag_decide #(
     s4_d.hold.tracker = s3_q.op.tracker;
     s4_d.hold.set = s3_q.set;
     s4_d.hold.hold = hit || allocate;
-    s4_d.hold.way = hit ? hit_way : victim_way;
+    s4_d.hold.way = hit ? hit_way : evict_way;
     s4_d.hold.victim = victim_valid;
     s4_d.hold.victim_addr = {victim_entry.tag, s3_q.set};
     s4_d.hold.stash = io_write && allocate;
@@ -571,7 +654,7 @@ module kls_tag_decide #(
     s4_d.report.sleep = sleep;
     s4_d.report.sleep_tracker = hazard_owner;
     s4_d.report.sleep_pending = pending_idx;
-    s4_d.report.way = hit ? hit_way : victim_way;
+    s4_d.report.way = hit ? hit_way : evict_way;
     s4_d.report.hit = lookup && hit;
     s4_d.report.hold = lookup && (hit || allocate);
     s4_d.report.pull = lookup && pull;
@@ -637,8 +720,12 @@ module kls_tag_decide #(
   else $error("kls_tag_decide: way selection %b does not match way %0d", entry_select, s3_q.op.way);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_q.valid && !s3_q.init |-> victim_entry == row.tags[victim_way])
-  else $error("kls_tag_decide: victim entry is not the entry of way %0d", victim_way);
+      s3_q.valid && !s3_q.init |-> victim_entry == row.tags[evict_way])
+  else $error("kls_tag_decide: victim entry is not the entry of way %0d", evict_way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      delete_lookup && commit && delete_hit |-> !held[s3_q.op.way])
+  else $error("kls_tag_decide: deletion of way %0d committed while the way is held", s3_q.op.way);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_commit |-> !blocked[victim_way] && !held[victim_way])

@@ -84,6 +84,7 @@
     logic event_written; \
     logic event_hit; \
     logic event_alloc; \
+    logic event_deleted; \
     logic io_fill; \
     way_t event_way; \
     logic event_no_alloc; \
@@ -104,6 +105,12 @@
     logic pool_error; \
     kls_pkg::err_e pool_error_code; \
     way_t pool_error_way; \
+    logic maint; \
+    logic maint_held; \
+    logic scrub; \
+    logic evict; \
+    tag_t event_old_tag; \
+    way_mask_t evict_ways; \
   } s4_t;
 
 `endif

@@ -326,6 +326,10 @@ class CacheModel(IoRules):
         """Mark a tag entry deleted (the cache confirmed the deletion)."""
         self.slices[slice_index].deleted.add((set_index, way))
 
+    def remove_deleted(self, slice_index, set_index, way):
+        """Allow allocation of a tag entry again (the cache confirmed its restore)."""
+        self.slices[slice_index].deleted.discard((set_index, way))
+
     def expect_error(self, code, count=1):
         """Declare errors the testbench injects (ECC faults and the like)."""
         self.injected[Err(code)] += count
