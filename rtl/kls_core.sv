@@ -43,6 +43,9 @@ module kls_core #(
     input  logic [kls_pkg::set_width(Cfg)-1:0] suspect_set_i,
     input  logic [kls_pkg::way_width(Cfg)-1:0] suspect_way_i,
     output logic                               suspect_ready_o,
+    output logic                               suspect_done_o,
+    output logic [kls_pkg::set_width(Cfg)-1:0] suspect_done_set_o,
+    output logic [kls_pkg::way_width(Cfg)-1:0] suspect_done_way_o,
 
     // Data array
     output logic                                                       da_req_o,
@@ -274,7 +277,11 @@ module kls_core #(
       .del_valid_i       (fatal_delete || suspect_valid_i),
       .del_set_i         (fatal_delete ? error_set_o : suspect_set_i),
       .del_way_i         (fatal_delete ? tag_error_way_o : suspect_way_i),
+      .del_suspect_i     (!fatal_delete),
       .del_ready_o       (del_ready),
+      .suspect_done_o    (suspect_done_o),
+      .suspect_set_o     (suspect_done_set_o),
+      .suspect_way_o     (suspect_done_way_o),
       .evict_valid_i     (evict_valid),
       .evict_set_i       (evict_set),
       .evict_ways_i      (evict_ways),

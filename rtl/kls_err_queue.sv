@@ -26,8 +26,10 @@ module kls_err_queue #(
   typedef logic [ReportWidth-1:0] bits_t;
   typedef logic [SumWidth-1:0] sum_t;
 
-  if (Depth < Sources || (Depth & (Depth - 1)) != 0) begin : gen_depth_check
-    $error("kls_err_queue: depth %0d must be a power of two of at least %0d", Depth, Sources);
+  // Allow more sources than slots
+  // Reports of one cycle beyond the depth are dropped even by an empty queue, in source order.
+  if (Depth < 2 || (Depth & (Depth - 1)) != 0) begin : gen_depth_check
+    $error("kls_err_queue: depth %0d must be a power of two", Depth);
   end
 
   logic  [   Sources-1:0]               held_valid_q;
@@ -125,7 +127,8 @@ module kls_err_queue #(
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) <= Depth)
   else $error("kls_err_queue: count %0d past depth %0d", count_q, Depth);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q == '0 |-> offered == accepted)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   count_q == '0 && 32'(offered) <= Depth |-> offered == accepted)
   else $error("kls_err_queue: report dropped by an empty queue");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    offered != accepted |=> 32'(count_q) == Depth)

@@ -23,7 +23,13 @@ module kls_maint #(
     input  logic                del_valid_i,
     input  logic [SetWidth-1:0] del_set_i,
     input  logic [WayWidth-1:0] del_way_i,
+    input  logic                del_suspect_i,
     output logic                del_ready_o,
+
+    // Deletions of the suspect table, reported as they complete
+    output logic                suspect_done_o,
+    output logic [SetWidth-1:0] suspect_set_o,
+    output logic [WayWidth-1:0] suspect_way_o,
 
     // Background eviction of own lines outside the mask, dropped while busy
     input logic                evict_valid_i,
@@ -89,6 +95,7 @@ module kls_maint #(
   state_e                              state_q;
   kls_pkg::maint_cmd_t                 cmd_q;
   logic                                answer_q;
+  logic                                suspect_q;
   logic                                flushed_q;
   logic                [PollWidth-1:0] poll_q;
   logic                                evict_q;
@@ -114,6 +121,7 @@ module kls_maint #(
   typedef struct packed {
     set_t set;
     way_t way;
+    logic suspect;
   } del_t;
 
   logic del_pop_valid;
@@ -126,6 +134,9 @@ module kls_maint #(
   logic del_full;
   logic del_empty;
   logic [$clog2(DelDepth+1)-1:0] del_count;
+  del_t del_request;
+
+  assign del_request = '{set: del_set_i, way: del_way_i, suspect: del_suspect_i};
 
   kls_fifo #(
       .T    (del_t),
@@ -135,7 +146,7 @@ module kls_maint #(
       .rst_ni      (rst_ni),
       .push_valid_i(del_push),
       .push_ready_o(del_push_ready),
-      .push_data_i (del_t'{set: del_set_i, way: del_way_i}),
+      .push_data_i (del_request),
       .pop_valid_o (del_pop_valid),
       .pop_ready_i (del_pop),
       .pop_data_o  (del_head),
@@ -148,10 +159,10 @@ module kls_maint #(
   assign unused_del = ^{del_full, del_count};
 
   // Skip a request for the entry asked for last, which every read of its set repeats
-
-  assign del_push = del_valid_i && del_push_ready && !(del_last_valid_q && del_last_q == del_t
-'{set: del_set_i, way: del_way_i}
-      );
+  // The source takes part in the compare, so a suspect request behind an uncorrectable one for
+  // the same entry still runs and is reported.
+  assign del_push = del_valid_i && del_push_ready &&
+      !(del_last_valid_q && del_last_q == del_request);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +170,7 @@ module kls_maint #(
       del_last_q       <= '0;
     end else if (del_push) begin
       del_last_valid_q <= 1'b1;
-      del_last_q       <= '{set: del_set_i, way: del_way_i};
+      del_last_q       <= del_request;
     end else if (state_q == MaintRespond && !answer_q && del_empty) begin
       del_last_valid_q <= 1'b0;
     end
@@ -240,6 +251,7 @@ module kls_maint #(
       state_q   <= MaintIdle;
       cmd_q     <= '0;
       answer_q  <= 1'b0;
+      suspect_q <= 1'b0;
       flushed_q <= 1'b0;
       evict_q   <= 1'b0;
       poll_q    <= '0;
@@ -249,7 +261,8 @@ module kls_maint #(
     end else begin
       case (state_q)
         MaintIdle: begin
-          evict_q <= 1'b0;
+          evict_q   <= 1'b0;
+          suspect_q <= 1'b0;
           if (cmd_valid_i && 32'(cmd_i.way) >= Cfg.ways) begin
             cmd_q    <= cmd_i;
             answer_q <= 1'b1;
@@ -260,9 +273,10 @@ module kls_maint #(
             answer_q <= 1'b1;
             state_q  <= MaintPass;
           end else if (del_pop_valid) begin
-            cmd_q    <= '{op: kls_pkg::MaintDelete, set: 10'(del_head.set), way: 4'(del_head.way)};
-            answer_q <= 1'b0;
-            state_q  <= MaintPass;
+            cmd_q     <= '{op: kls_pkg::MaintDelete, set: 10'(del_head.set), way: 4'(del_head.way)};
+            answer_q  <= 1'b0;
+            suspect_q <= del_head.suspect;
+            state_q   <= MaintPass;
           end else if (evict_valid_i) begin
             cmd_q    <= '{op: kls_pkg::MaintReadTag, set: evict_set_i, way: 4'(evict_way)};
             answer_q <= 1'b0;
@@ -361,6 +375,11 @@ module kls_maint #(
 
   assign busy_o = state_q != MaintIdle;
 
+  // Report a suspect deletion once its EvDeleted has been sent
+  assign suspect_done_o = state_q == MaintRespond && suspect_q;
+  assign suspect_set_o = cmd_set;
+  assign suspect_way_o = cmd_way;
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> state_q == MaintResult)
   else $error("kls_maint: map pass result while none is due");
@@ -372,6 +391,9 @@ module kls_maint #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q inside {MaintPass, MaintResult, MaintAdmit} |-> 32'(cmd_q.way) < Cfg.ways)
   else $error("kls_maint: way %0d past %0d ways", cmd_q.way, Cfg.ways);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) suspect_q |-> !answer_q && !evict_q)
+  else $error("kls_maint: suspect mark on a command that is not an internal deletion");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({cmd_valid_i, del_valid_i}))
   else $error("kls_maint: unknown command valid");

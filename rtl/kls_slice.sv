@@ -135,6 +135,9 @@ module kls_slice #(
   logic suspect_del_valid;
   set_t suspect_del_set;
   way_t suspect_del_way;
+  logic suspect_done;
+  set_t suspect_done_set;
+  way_t suspect_done_way;
   logic suspect_overflow;
   logic suspect_entry_valid;
   set_t suspect_entry_set;
@@ -392,6 +395,9 @@ module kls_slice #(
       .suspect_set_i      (suspect_del_set),
       .suspect_way_i      (suspect_del_way),
       .suspect_ready_o    (suspect_del_ready),
+      .suspect_done_o     (suspect_done),
+      .suspect_done_set_o (suspect_done_set),
+      .suspect_done_way_o (suspect_done_way),
       .da_req_o           (da_req),
       .da_we_o            (da_we),
       .da_row_o           (da_row),
@@ -841,12 +847,20 @@ module kls_slice #(
   localparam int unsigned ErrorSources = kls_pkg::ErrSources;
   localparam int unsigned ErrorDepth = 8;
 
+  error_report_t                    suspect_report;
   logic          [ErrorSources-1:0] error_valid;
   error_report_t [ErrorSources-1:0] error_report;
   logic                             queued_error_valid;
   error_report_t                    queued_error;
 
+  assign suspect_report = '{
+          code: kls_pkg::ErrSuspectDelete,
+          set: suspect_done_set,
+          way: suspect_done_way
+      };
+
   assign error_valid = {
+    suspect_done,
     pool_error_valid,
     ingress_error_valid || suspect_full_q,
     mem_error_valid,
@@ -857,6 +871,7 @@ module kls_slice #(
     tag_error_valid
   };
   assign error_report = {
+    suspect_report,
     error_report_t'{code: pool_error, set: pool_error_set, way: pool_error_way},
     error_report_t'{code: ingress_code, set: ingress_set, way: ingress_way},
     error_report_t'{code: mem_error, set: '0, way: '0},

@@ -168,15 +168,23 @@ module tb_err_queue;
   endtask
 
   // Every source in one cycle, into an empty queue
+  // An empty queue takes Depth reports of one cycle and drops those of the last sources.
   task automatic case_simultaneous();
     longint unsigned dropped_before;
+    longint unsigned expected;
     begin_case("simultaneous reports from every source");
     reset_dut();
+    expected = (Sources > Depth) ? longint'(Sources - Depth) : 0;
     for (int round = 0; round < 5; round++) begin
       dropped_before = total_dropped;
       drive('1);
       idle(Sources + 3);
-      check(total_dropped == dropped_before, "reports dropped by an empty queue");
+      check(total_dropped - dropped_before == expected, $sformatf(
+            "an empty queue dropped %0d of %0d reports, expected %0d",
+            total_dropped - dropped_before,
+            Sources,
+            expected
+            ));
     end
     end_case();
   endtask
@@ -236,8 +244,15 @@ module tb_err_queue;
     begin_case("random reports");
     reset_dut();
     for (int step_index = 0; step_index < RandomCycles; step_index++) begin
+      // Give some stretches every source, which grows rarer as sources are added
       if (step_index % 500 == 0) begin
-        density = ($urandom_range(3) == 0) ? $urandom_range(16) : $urandom_range(3);
+        case ($urandom_range(
+            7
+        ))
+          0: density = 16;
+          1, 2: density = $urandom_range(16);
+          default: density = $urandom_range(3);
+        endcase
       end
       for (int source = 0; source < Sources; source++) begin
         mask[source] = ($urandom_range(15) < density);

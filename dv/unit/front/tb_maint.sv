@@ -27,7 +27,11 @@ module tb_maint;
   logic                       del_valid;
   set_t                       del_set;
   way_t                       del_way;
+  logic                       del_suspect;
   logic                       del_ready;
+  logic                       suspect_done;
+  set_t                       suspect_set;
+  way_t                       suspect_way;
   logic                       evict_valid;
   set_t                       evict_set;
   way_mask_t                  evict_ways;
@@ -66,7 +70,11 @@ module tb_maint;
       .del_valid_i       (del_valid),
       .del_set_i         (del_set),
       .del_way_i         (del_way),
+      .del_suspect_i     (del_suspect),
       .del_ready_o       (del_ready),
+      .suspect_done_o    (suspect_done),
+      .suspect_set_o     (suspect_set),
+      .suspect_way_o     (suspect_way),
       .evict_valid_i     (evict_valid),
       .evict_set_i       (evict_set),
       .evict_ways_i      (evict_ways),
@@ -97,6 +105,12 @@ module tb_maint;
   int unsigned admissions = 0;
   int unsigned answered = 0;
   int unsigned refused = 0;
+  int unsigned internal = 0;
+  int unsigned suspect_expected = 0;
+  int unsigned suspect_seen = 0;
+  set_t        suspect_place_set;
+  way_t        suspect_place_way;
+  bit          suspect_open = 1'b0;
 
   function automatic void check(bit condition, string message);
     if (!condition) begin
@@ -257,13 +271,13 @@ module tb_maint;
         expect_answer(echo(command, 1'b1), "restore");
       end
       default: begin
-        run_delete(command);
+        run_delete(command, 1'b1);
       end
     endcase
   endtask
 
   // A deletion: held ways are looked at again, a valid line goes to the tracker until it is flushed
-  task automatic run_delete(kls_pkg::maint_cmd_t command);
+  task automatic run_delete(kls_pkg::maint_cmd_t command, bit answer);
     bit finished;
     int unsigned rounds;
     finished = 1'b0;
@@ -327,7 +341,40 @@ module tb_maint;
         end
       endcase
     end
-    expect_answer(echo(command, 1'b1), "deletion");
+    if (answer) begin
+      expect_answer(echo(command, 1'b1), "deletion");
+    end else begin
+      repeat (3) @(negedge clk);
+      check(!busy, "internal deletion left the sequencer busy");
+    end
+  endtask
+
+  // A deletion from the internal queue, from the suspect table or an uncorrectable entry
+  task automatic run_internal();
+    kls_pkg::maint_cmd_t command;
+    bit                  suspect;
+    command = '{
+        op: kls_pkg::MaintDelete,
+        set: 10'($urandom),
+        way: 4'($urandom_range(Ways - 1, 0))
+    };
+    suspect = $urandom_range(1, 0) == 1;
+    @(negedge clk);
+    del_valid = 1'b1;
+    del_set = set_t'(command.set);
+    del_way = way_t'(command.way);
+    del_suspect = suspect;
+    #1;
+    check(del_ready, "internal deletion refused by an empty queue");
+    @(negedge clk);
+    del_valid = 1'b0;
+    suspect_open = suspect;
+    suspect_place_set = set_t'(command.set);
+    suspect_place_way = way_t'(command.way);
+    suspect_expected += int'(suspect);
+    internal++;
+    run_delete(command, 1'b0);
+    suspect_open = 1'b0;
   endtask
 
   // An eviction offer is taken while idle and ends with the tracker, without an answer
@@ -383,12 +430,30 @@ module tb_maint;
     end
   end
 
+  // Expect exactly one suspect report, naming its entry, per suspect deletion
+  always @(posedge clk) begin
+    if (rst_n && suspect_done) begin
+      suspect_seen++;
+      check(suspect_open && suspect_set == suspect_place_set && suspect_way == suspect_place_way,
+            $sformatf(
+            "suspect report for set %0d way %0d, open %b for set %0d way %0d",
+            suspect_set,
+            suspect_way,
+            suspect_open,
+            suspect_place_set,
+            suspect_place_way
+            ));
+      suspect_open = 1'b0;
+    end
+  end
+
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
     del_valid = 1'b0;
     del_set = '0;
     del_way = '0;
+    del_suspect = 1'b0;
     evict_valid = 1'b0;
     evict_set = '0;
     evict_ways = '0;
@@ -411,9 +476,16 @@ module tb_maint;
       if (command % 25 == 0) begin
         run_eviction();
       end
+      if (command % 4 == 0) begin
+        run_internal();
+      end
     end
     $display("tb_maint: %0d commands answered, %0d map passes, %0d admissions, %0d refused",
              answered, passes, admissions, refused);
+    $display("tb_maint: %0d internal deletions, %0d suspect reports of %0d expected", internal,
+             suspect_seen, suspect_expected);
+    check(suspect_seen == suspect_expected && suspect_expected > 10, $sformatf(
+          "%0d suspect reports for %0d suspect deletions", suspect_seen, suspect_expected));
     check(answered == Commands && answers_seen == Commands, $sformatf(
           "%0d of %0d commands answered, %0d answers seen", answered, Commands, answers_seen));
     if (errors == 0) begin
