@@ -236,6 +236,11 @@ module kls_core #(
   way_mask_t  maint_map;
   logic       maint_map_fatal;
   logic       maint_held;
+  set_t       holder_set;
+  way_t       holder_way;
+  logic       holder_valid;
+  line_addr_t holder_addr;
+  part_t      holder_part;
   logic       maint_deleted;
   logic       maint_admit_valid;
   line_addr_t maint_admit_addr;
@@ -295,6 +300,11 @@ module kls_core #(
       .result_map_fatal_i(maint_map_fatal),
       .result_held_i     (maint_held),
       .result_deleted_i  (maint_deleted),
+      .holder_set_o      (holder_set),
+      .holder_way_o      (holder_way),
+      .holder_valid_i    (holder_valid),
+      .holder_addr_i     (holder_addr),
+      .holder_part_i     (holder_part),
       .admit_valid_o     (maint_admit_valid),
       .admit_addr_o      (maint_admit_addr),
       .admit_way_o       (maint_admit_way),
@@ -328,6 +338,11 @@ module kls_core #(
       .maint_admit_part_i (maint_admit_part),
       .maint_admit_evict_i(maint_admit_evict),
       .maint_admit_ready_o(maint_admit_ready),
+      .holder_set_i       (holder_set),
+      .holder_way_i       (holder_way),
+      .holder_valid_o     (holder_valid),
+      .holder_addr_o      (holder_addr),
+      .holder_part_o      (holder_part),
       .retire_hold_valid_i(scrub_hold_valid),
       .retire_hold_trk_i  (scrub_hold_trk),
       .issue_valid_o      (issue_valid),

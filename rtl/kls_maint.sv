@@ -48,6 +48,13 @@ module kls_maint #(
     input  logic                       result_held_i,
     input  logic                       result_deleted_i,
 
+    // Tracker that holds the way of the command
+    output logic [                     SetWidth-1:0] holder_set_o,
+    output logic [                     WayWidth-1:0] holder_way_o,
+    input  logic                                     holder_valid_i,
+    input  logic [kls_pkg::line_addr_width(Cfg)-1:0] holder_addr_i,
+    input  logic [     kls_pkg::part_width(Cfg)-1:0] holder_part_i,
+
     // Maintenance tracker
     output logic                                     admit_valid_o,
     output logic [kls_pkg::line_addr_width(Cfg)-1:0] admit_addr_o,
@@ -65,9 +72,7 @@ module kls_maint #(
   `KLS_CORE_TYPES(Cfg)
 
   localparam int unsigned MaintTracker = Cfg.trackers - 1;
-  localparam int unsigned PollCycles = 8;
   localparam int unsigned DelDepth = 4;
-  localparam int unsigned PollWidth = $clog2(PollCycles + 1);
   localparam int unsigned NotServedBit = 63;
   localparam int unsigned DoneBit = 62;
   localparam int unsigned CmdSetLsb = 0;
@@ -86,30 +91,28 @@ module kls_maint #(
     MaintIdle,
     MaintPass,
     MaintResult,
-    MaintPoll,
     MaintAdmit,
     MaintEvict,
     MaintRespond
   } state_e;
 
-  state_e                              state_q;
-  kls_pkg::maint_cmd_t                 cmd_q;
-  logic                                answer_q;
-  logic                                suspect_q;
-  logic                                flushed_q;
-  logic                [PollWidth-1:0] poll_q;
-  logic                                evict_q;
-  way_t                                evict_way;
-  line_addr_t                          line_q;
-  part_t                               part_q;
-  logic                [         63:0] rsp_q;
-  logic                [         63:0] rsp_echo;
-  logic                [         63:0] rsp_refused;
-  logic                [         63:0] rsp_tag;
-  logic                [         63:0] rsp_map;
-  tag_entry_t                          entry;
-  set_t                                cmd_set;
-  way_t                                cmd_way;
+  state_e                     state_q;
+  kls_pkg::maint_cmd_t        cmd_q;
+  logic                       answer_q;
+  logic                       suspect_q;
+  logic                       flushed_q;
+  logic                       evict_q;
+  way_t                       evict_way;
+  line_addr_t                 line_q;
+  part_t                      part_q;
+  logic                [63:0] rsp_q;
+  logic                [63:0] rsp_echo;
+  logic                [63:0] rsp_refused;
+  logic                [63:0] rsp_tag;
+  logic                [63:0] rsp_map;
+  tag_entry_t                 entry;
+  set_t                       cmd_set;
+  way_t                       cmd_way;
 
   assign entry   = tag_entry_t'(result_entry_i);
   assign cmd_set = set_t'(cmd_q.set);
@@ -254,7 +257,6 @@ module kls_maint #(
       suspect_q <= 1'b0;
       flushed_q <= 1'b0;
       evict_q   <= 1'b0;
-      poll_q    <= '0;
       line_q    <= '0;
       part_q    <= '0;
       rsp_q     <= '0;
@@ -310,13 +312,19 @@ module kls_maint #(
                 rsp_q   <= rsp_echo;
                 state_q <= MaintRespond;
               end
+              // Delete a held way behind its holder, on the line that the holder leaves there, so
+              // later requests to that line wait for the deletion. A holder that retired in the
+              // meantime leaves the way to another map pass.
               default: begin
                 if (result_deleted_i) begin
                   rsp_q   <= rsp_echo;
                   state_q <= MaintRespond;
+                end else if (result_held_i && holder_valid_i) begin
+                  line_q  <= holder_addr_i;
+                  part_q  <= holder_part_i;
+                  state_q <= MaintAdmit;
                 end else if (result_held_i) begin
-                  poll_q  <= PollWidth'(PollCycles);
-                  state_q <= MaintPoll;
+                  state_q <= MaintPass;
                 end else begin
                   line_q  <= {entry.tag, cmd_set};
                   part_q  <= entry.part;
@@ -327,13 +335,6 @@ module kls_maint #(
           end
         end
 
-        // Look again once a fill that holds the way may have ended
-        MaintPoll: begin
-          poll_q <= poll_q - 1'b1;
-          if (poll_q == PollWidth'(1)) begin
-            state_q <= MaintPass;
-          end
-        end
         MaintAdmit: begin
           flushed_q <= 1'b0;
           if (admit_ready_i) begin
@@ -374,6 +375,10 @@ module kls_maint #(
   assign done_data_o = rsp_q;
 
   assign busy_o = state_q != MaintIdle;
+
+  // Ask the trackers for the holder of the way while the map pass is out
+  assign holder_set_o = cmd_set;
+  assign holder_way_o = cmd_way;
 
   // Report a suspect deletion once its EvDeleted has been sent
   assign suspect_done_o = state_q == MaintRespond && suspect_q;

@@ -29,6 +29,13 @@ module kls_tracker #(
     input  logic                                     maint_admit_evict_i,
     output logic                                     maint_admit_ready_o,
 
+    // Tracker that holds a way, which a deletion waits behind
+    input  logic [      kls_pkg::set_width(Cfg)-1:0] holder_set_i,
+    input  logic [      kls_pkg::way_width(Cfg)-1:0] holder_way_i,
+    output logic                                     holder_valid_o,
+    output logic [kls_pkg::line_addr_width(Cfg)-1:0] holder_addr_o,
+    output logic [     kls_pkg::part_width(Cfg)-1:0] holder_part_o,
+
     // Read whose corrected line is not yet written back
     input logic                                   retire_hold_valid_i,
     input logic [kls_pkg::tracker_width(Cfg)-1:0] retire_hold_trk_i,
@@ -515,6 +522,24 @@ module kls_tracker #(
       end
     end
   end
+
+  // Find the tracker that holds a way, and the line and partition it leaves there
+  trk_vec_t holder_match;
+
+  always_comb begin
+    holder_addr_o = '0;
+    holder_part_o = '0;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      holder_match[index] = active[index] && trk_q[index].hold &&
+          trk_q[index].addr[SetWidth-1:0] == holder_set_i && trk_q[index].way == holder_way_i;
+      if (holder_match[index]) begin
+        holder_addr_o |= trk_q[index].addr;
+        holder_part_o |= trk_q[index].stash_fill ? trk_q[index].target_part : trk_q[index].part;
+      end
+    end
+  end
+
+  assign holder_valid_o = holder_match != '0;
 
   assign compack_expected_o = active & compack_vector(trk_q);
 

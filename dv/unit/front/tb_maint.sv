@@ -45,6 +45,11 @@ module tb_maint;
   logic                       result_map_fatal;
   logic                       result_held;
   logic                       result_deleted;
+  set_t                       holder_set;
+  way_t                       holder_way;
+  logic                       holder_valid;
+  line_addr_t                 holder_addr;
+  part_t                      holder_part;
   logic                       admit_valid;
   line_addr_t                 admit_addr;
   way_t                       admit_way;
@@ -88,6 +93,11 @@ module tb_maint;
       .result_map_fatal_i(result_map_fatal),
       .result_held_i     (result_held),
       .result_deleted_i  (result_deleted),
+      .holder_set_o      (holder_set),
+      .holder_way_o      (holder_way),
+      .holder_valid_i    (holder_valid),
+      .holder_addr_i     (holder_addr),
+      .holder_part_i     (holder_part),
       .admit_valid_o     (admit_valid),
       .admit_addr_o      (admit_addr),
       .admit_way_o       (admit_way),
@@ -103,6 +113,7 @@ module tb_maint;
   int unsigned errors = 0;
   int unsigned passes = 0;
   int unsigned admissions = 0;
+  int unsigned behind_holder = 0;
   int unsigned answered = 0;
   int unsigned refused = 0;
   int unsigned internal = 0;
@@ -194,8 +205,13 @@ module tb_maint;
     result_map_fatal = map_fatal;
     result_held = held;
     result_deleted = deleted;
+    #1;
+    check(holder_set == set_t'(command.set) && holder_way == way_t'(command.way), $sformatf(
+          "holder asked for set %0d way %0d during the pass of set %0d way %0d", holder_set,
+          holder_way, command.set, command.way));
     @(negedge clk);
     result_valid = 1'b0;
+    holder_valid = 1'b0;
   endtask
 
   // Wait for the answer to a command
@@ -276,7 +292,8 @@ module tb_maint;
     endcase
   endtask
 
-  // A deletion: held ways are looked at again, a valid line goes to the tracker until it is flushed
+  // A deletion: a valid line, or the line of the tracker that holds the way, goes to the tracker
+  // until it is flushed, and a way whose holder has gone is looked at again
   task automatic run_delete(kls_pkg::maint_cmd_t command, bit answer);
     bit finished;
     int unsigned rounds;
@@ -296,10 +313,25 @@ module tb_maint;
         1: serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b1, 1'b0);
         default: begin
           bit flush;
+          bit held;
+          line_addr_t line;
+          part_t part;
           int unsigned waited;
           flush = kind == 2 || rounds >= 6;
-          entry.valid = 1'b1;
-          serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b0, 1'b0);
+          held = $urandom_range(2, 0) == 0;
+          entry.valid = !held || $urandom_range(1, 0) == 1;
+          line = {entry.tag, set_t'(command.set)};
+          part = entry.part;
+          if (held) begin
+            holder_valid = 1'b1;
+            holder_addr = line_addr_t'({$urandom, $urandom});
+            holder_addr[kls_pkg::set_width(Cfg)-1:0] = set_t'(command.set);
+            holder_part = part_t'($urandom);
+            line = holder_addr;
+            part = holder_part;
+            behind_holder++;
+          end
+          serve_pass(command, entry, 1'b0, '0, 1'b0, held, 1'b0);
           waited = 0;
           #1;
           while (!admit_valid && waited < 20) begin
@@ -308,17 +340,15 @@ module tb_maint;
             waited++;
           end
           check(
-              admit_valid && admit_addr == {entry.tag, set_t'(command.set)} &&
-                admit_way == way_t'(command.way) && admit_part == entry.part && !admit_evict,
+              admit_valid && admit_addr == line && admit_way == way_t'(command.way) &&
+                admit_part == part && !admit_evict,
               $sformatf(
               "admission %b of line %h way %0d part %0d, expected line %h way %0d",
               admit_valid,
               admit_addr,
               admit_way,
               admit_part,
-              {
-                entry.tag, set_t'(command.set)
-              },
+              line,
               command.way
               ));
           repeat ($urandom_range(3, 0)) @(negedge clk);
@@ -465,6 +495,9 @@ module tb_maint;
     result_map_fatal = 1'b0;
     result_held = 1'b0;
     result_deleted = 1'b0;
+    holder_valid = 1'b0;
+    holder_addr = '0;
+    holder_part = '0;
     admit_ready = 1'b0;
     flushed = 1'b0;
     retired = 1'b0;
@@ -484,6 +517,8 @@ module tb_maint;
              answered, passes, admissions, refused);
     $display("tb_maint: %0d internal deletions, %0d suspect reports of %0d expected", internal,
              suspect_seen, suspect_expected);
+    $display("tb_maint: %0d deletions placed behind the holder of their way", behind_holder);
+    check(behind_holder > 10, "too few deletions behind a holder");
     check(suspect_seen == suspect_expected && suspect_expected > 10, $sformatf(
           "%0d suspect reports for %0d suspect deletions", suspect_seen, suspect_expected));
     check(answered == Commands && answers_seen == Commands, $sformatf(
