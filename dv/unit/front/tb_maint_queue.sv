@@ -32,7 +32,13 @@ module tb_maint_queue;
   logic                       del_valid;
   set_t                       del_set;
   way_t                       del_way;
+  logic                       del_suspect;
   logic                       del_ready;
+  logic                       suspect_done;
+  set_t                       suspect_set;
+  way_t                       suspect_way;
+  set_t                       holder_set;
+  way_t                       holder_way;
   logic                       evict_valid;
   set_t                       evict_set;
   way_mask_t                  evict_ways;
@@ -71,7 +77,11 @@ module tb_maint_queue;
       .del_valid_i       (del_valid),
       .del_set_i         (del_set),
       .del_way_i         (del_way),
+      .del_suspect_i     (del_suspect),
       .del_ready_o       (del_ready),
+      .suspect_done_o    (suspect_done),
+      .suspect_set_o     (suspect_set),
+      .suspect_way_o     (suspect_way),
       .evict_valid_i     (evict_valid),
       .evict_set_i       (evict_set),
       .evict_ways_i      (evict_ways),
@@ -85,6 +95,11 @@ module tb_maint_queue;
       .result_map_fatal_i(result_map_fatal),
       .result_held_i     (result_held),
       .result_deleted_i  (result_deleted),
+      .holder_set_o      (holder_set),
+      .holder_way_o      (holder_way),
+      .holder_valid_i    (1'b0),
+      .holder_addr_i     ('0),
+      .holder_part_i     ('0),
       .admit_valid_o     (admit_valid),
       .admit_addr_o      (admit_addr),
       .admit_way_o       (admit_way),
@@ -191,6 +206,7 @@ module tb_maint_queue;
     del_valid = 1'b0;
     del_set = '0;
     del_way = '0;
+    del_suspect = 1'b0;
     evict_valid = 1'b0;
     evict_set = '0;
     evict_ways = '0;
