@@ -27,7 +27,11 @@ module tb_maint;
   logic                       del_valid;
   set_t                       del_set;
   way_t                       del_way;
+  logic                       del_suspect;
   logic                       del_ready;
+  logic                       suspect_done;
+  set_t                       suspect_set;
+  way_t                       suspect_way;
   logic                       evict_valid;
   set_t                       evict_set;
   way_mask_t                  evict_ways;
@@ -41,6 +45,11 @@ module tb_maint;
   logic                       result_map_fatal;
   logic                       result_held;
   logic                       result_deleted;
+  set_t                       holder_set;
+  way_t                       holder_way;
+  logic                       holder_valid;
+  line_addr_t                 holder_addr;
+  part_t                      holder_part;
   logic                       admit_valid;
   line_addr_t                 admit_addr;
   way_t                       admit_way;
@@ -66,7 +75,11 @@ module tb_maint;
       .del_valid_i       (del_valid),
       .del_set_i         (del_set),
       .del_way_i         (del_way),
+      .del_suspect_i     (del_suspect),
       .del_ready_o       (del_ready),
+      .suspect_done_o    (suspect_done),
+      .suspect_set_o     (suspect_set),
+      .suspect_way_o     (suspect_way),
       .evict_valid_i     (evict_valid),
       .evict_set_i       (evict_set),
       .evict_ways_i      (evict_ways),
@@ -80,6 +93,11 @@ module tb_maint;
       .result_map_fatal_i(result_map_fatal),
       .result_held_i     (result_held),
       .result_deleted_i  (result_deleted),
+      .holder_set_o      (holder_set),
+      .holder_way_o      (holder_way),
+      .holder_valid_i    (holder_valid),
+      .holder_addr_i     (holder_addr),
+      .holder_part_i     (holder_part),
       .admit_valid_o     (admit_valid),
       .admit_addr_o      (admit_addr),
       .admit_way_o       (admit_way),
@@ -95,8 +113,15 @@ module tb_maint;
   int unsigned errors = 0;
   int unsigned passes = 0;
   int unsigned admissions = 0;
+  int unsigned behind_holder = 0;
   int unsigned answered = 0;
   int unsigned refused = 0;
+  int unsigned internal = 0;
+  int unsigned suspect_expected = 0;
+  int unsigned suspect_seen = 0;
+  set_t        suspect_place_set;
+  way_t        suspect_place_way;
+  bit          suspect_open = 1'b0;
 
   function automatic void check(bit condition, string message);
     if (!condition) begin
@@ -180,8 +205,13 @@ module tb_maint;
     result_map_fatal = map_fatal;
     result_held = held;
     result_deleted = deleted;
+    #1;
+    check(holder_set == set_t'(command.set) && holder_way == way_t'(command.way), $sformatf(
+          "holder asked for set %0d way %0d during the pass of set %0d way %0d", holder_set,
+          holder_way, command.set, command.way));
     @(negedge clk);
     result_valid = 1'b0;
+    holder_valid = 1'b0;
   endtask
 
   // Wait for the answer to a command
@@ -257,13 +287,14 @@ module tb_maint;
         expect_answer(echo(command, 1'b1), "restore");
       end
       default: begin
-        run_delete(command);
+        run_delete(command, 1'b1);
       end
     endcase
   endtask
 
-  // A deletion: held ways are looked at again, a valid line goes to the tracker until it is flushed
-  task automatic run_delete(kls_pkg::maint_cmd_t command);
+  // A deletion: a valid line, or the line of the tracker that holds the way, goes to the tracker
+  // until it is flushed, and a way whose holder has gone is looked at again
+  task automatic run_delete(kls_pkg::maint_cmd_t command, bit answer);
     bit finished;
     int unsigned rounds;
     finished = 1'b0;
@@ -282,10 +313,25 @@ module tb_maint;
         1: serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b1, 1'b0);
         default: begin
           bit flush;
+          bit held;
+          line_addr_t line;
+          part_t part;
           int unsigned waited;
           flush = kind == 2 || rounds >= 6;
-          entry.valid = 1'b1;
-          serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b0, 1'b0);
+          held = $urandom_range(2, 0) == 0;
+          entry.valid = !held || $urandom_range(1, 0) == 1;
+          line = {entry.tag, set_t'(command.set)};
+          part = entry.part;
+          if (held) begin
+            holder_valid = 1'b1;
+            holder_addr = line_addr_t'({$urandom, $urandom});
+            holder_addr[kls_pkg::set_width(Cfg)-1:0] = set_t'(command.set);
+            holder_part = part_t'($urandom);
+            line = holder_addr;
+            part = holder_part;
+            behind_holder++;
+          end
+          serve_pass(command, entry, 1'b0, '0, 1'b0, held, 1'b0);
           waited = 0;
           #1;
           while (!admit_valid && waited < 20) begin
@@ -294,17 +340,15 @@ module tb_maint;
             waited++;
           end
           check(
-              admit_valid && admit_addr == {entry.tag, set_t'(command.set)} &&
-                admit_way == way_t'(command.way) && admit_part == entry.part && !admit_evict,
+              admit_valid && admit_addr == line && admit_way == way_t'(command.way) &&
+                admit_part == part && !admit_evict,
               $sformatf(
               "admission %b of line %h way %0d part %0d, expected line %h way %0d",
               admit_valid,
               admit_addr,
               admit_way,
               admit_part,
-              {
-                entry.tag, set_t'(command.set)
-              },
+              line,
               command.way
               ));
           repeat ($urandom_range(3, 0)) @(negedge clk);
@@ -327,7 +371,40 @@ module tb_maint;
         end
       endcase
     end
-    expect_answer(echo(command, 1'b1), "deletion");
+    if (answer) begin
+      expect_answer(echo(command, 1'b1), "deletion");
+    end else begin
+      repeat (3) @(negedge clk);
+      check(!busy, "internal deletion left the sequencer busy");
+    end
+  endtask
+
+  // A deletion from the internal queue, from the suspect table or an uncorrectable entry
+  task automatic run_internal();
+    kls_pkg::maint_cmd_t command;
+    bit                  suspect;
+    command = '{
+        op: kls_pkg::MaintDelete,
+        set: 10'($urandom),
+        way: 4'($urandom_range(Ways - 1, 0))
+    };
+    suspect = $urandom_range(1, 0) == 1;
+    @(negedge clk);
+    del_valid = 1'b1;
+    del_set = set_t'(command.set);
+    del_way = way_t'(command.way);
+    del_suspect = suspect;
+    #1;
+    check(del_ready, "internal deletion refused by an empty queue");
+    @(negedge clk);
+    del_valid = 1'b0;
+    suspect_open = suspect;
+    suspect_place_set = set_t'(command.set);
+    suspect_place_way = way_t'(command.way);
+    suspect_expected += int'(suspect);
+    internal++;
+    run_delete(command, 1'b0);
+    suspect_open = 1'b0;
   endtask
 
   // An eviction offer is taken while idle and ends with the tracker, without an answer
@@ -383,12 +460,30 @@ module tb_maint;
     end
   end
 
+  // Expect exactly one suspect report, naming its entry, per suspect deletion
+  always @(posedge clk) begin
+    if (rst_n && suspect_done) begin
+      suspect_seen++;
+      check(suspect_open && suspect_set == suspect_place_set && suspect_way == suspect_place_way,
+            $sformatf(
+            "suspect report for set %0d way %0d, open %b for set %0d way %0d",
+            suspect_set,
+            suspect_way,
+            suspect_open,
+            suspect_place_set,
+            suspect_place_way
+            ));
+      suspect_open = 1'b0;
+    end
+  end
+
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
     del_valid = 1'b0;
     del_set = '0;
     del_way = '0;
+    del_suspect = 1'b0;
     evict_valid = 1'b0;
     evict_set = '0;
     evict_ways = '0;
@@ -400,6 +495,9 @@ module tb_maint;
     result_map_fatal = 1'b0;
     result_held = 1'b0;
     result_deleted = 1'b0;
+    holder_valid = 1'b0;
+    holder_addr = '0;
+    holder_part = '0;
     admit_ready = 1'b0;
     flushed = 1'b0;
     retired = 1'b0;
@@ -411,9 +509,18 @@ module tb_maint;
       if (command % 25 == 0) begin
         run_eviction();
       end
+      if (command % 4 == 0) begin
+        run_internal();
+      end
     end
     $display("tb_maint: %0d commands answered, %0d map passes, %0d admissions, %0d refused",
              answered, passes, admissions, refused);
+    $display("tb_maint: %0d internal deletions, %0d suspect reports of %0d expected", internal,
+             suspect_seen, suspect_expected);
+    $display("tb_maint: %0d deletions placed behind the holder of their way", behind_holder);
+    check(behind_holder > 10, "too few deletions behind a holder");
+    check(suspect_seen == suspect_expected && suspect_expected > 10, $sformatf(
+          "%0d suspect reports for %0d suspect deletions", suspect_seen, suspect_expected));
     check(answered == Commands && answers_seen == Commands, $sformatf(
           "%0d of %0d commands answered, %0d answers seen", answered, Commands, answers_seen));
     if (errors == 0) begin
