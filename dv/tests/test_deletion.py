@@ -346,8 +346,8 @@ async def deletion_waits_for_holder(dut):
 
     Core 0's ReadUnique holds the way until its CompAck, which the ring delays by
     400 cycles. Core 1 reads the line after the deletion was sent, so it must wait
-    until the deletion is done and then miss, reading the line that the deletion
-    wrote to memory.
+    until the deletion is done and then miss, taking the line that the deletion
+    wrote back, from its writeback entry or from memory.
     """
     env = await start(dut, 507, "delete_holder")
     line = line_in(0, 616, 0)
@@ -372,7 +372,12 @@ async def deletion_waits_for_holder(dut):
               "the entry was deleted before the CompAck of the read that holds it")
     env.check(not deleted or later.answered > deleted[0].cycle,
               "a read sent after the deletion was answered before the entry was deleted")
-    env.check(env.memories[slice_index].read_lines > reads, "the read after the deletion did not miss")
+    # A miss may take the line from the deletion's writeback entry instead of memory, so the
+    # miss is seen on the event port: a lookup of the later read's tracker that allocates.
+    lookups = [event for event in env.commit_log.get(line, [])
+               if event.cycle >= sent and event.tracker == later.tracker and event.alloc]
+    env.log.info("memory reads of the slice went from %d to %d", reads, env.memories[slice_index].read_lines)
+    env.check(any(not event.hit for event in lookups), "the read after the deletion did not miss")
     env.check(place_of(env, line) != (slice_index, set_index, way), "the line is back in the deleted way")
     await env.finish()
 
