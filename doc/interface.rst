@@ -523,7 +523,7 @@ entry stays taken and counted in ``POOL_USED`` of the line's partition until res
 Suspect table
 ~~~~~~~~~~~~~
 
-Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry when its EvDeleted is reported, so software can add the entry to its deletion list. The entries are readable through the registers.
+Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry, after its EvDeleted and through the error queue, so software can add the entry to its deletion list. The entries are readable through the registers.
 
 Line deletion
 ~~~~~~~~~~~~~
