@@ -505,6 +505,7 @@ module kls_tag_decide #(
       s4_d.event_written = 1'b1;
       s4_d.event_hit = lookup ? hit : s3_q.op.hit;
       s4_d.event_way = entry_way;
+      s4_d.event_old_tag = entry.tag;
     end
 
     // Report a read served without allocation
