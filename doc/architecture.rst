@@ -78,7 +78,7 @@ A request enters the ingress buffer and waits in the virtual queue of its partit
 
 In the cycle after admission, the tracker compares the new line address with every active tracker. If an earlier tracker holds the same line, the new one links behind the youngest of them and waits until it retires. This puts all requests to one line in admission order, whatever their source, and it avoids the loop in which two requests that wait for pulled data would each wait for the other. A WriteBack first makes a lookup pass, which holds its way so that no miss can choose the line as a victim, and only then sends its pull. When the line has arrived in its line buffer, a second pass writes it if the sender still owns the line.
 
-The tag pipeline takes one operation per cycle. The tracker offers newly admitted requests and other passes (fills, completions and wake-ups, oldest first) in turn, so streaming partitions cannot take every slot from new requests. The age order of the trackers is a full order from reset on, so the oldest ready tracker is always a single one, and its one-hot pick selects the pass record without a priority encoder. During the initialization sweep only sweep operations run.
+The tag pipeline takes one operation per cycle. The tracker offers newly admitted core requests and other passes (I/O requests, fills, completions and wake-ups, oldest first) in turn, so streaming partitions cannot take every slot from new requests. An I/O request counts with the other passes because a stash becomes ready only when its write data has arrived, long after its admission, and in the age order of new requests it would go ahead of every core request admitted meanwhile. The age order of the trackers is a full order from reset on, so the oldest ready tracker is always a single one, and its one-hot pick selects the pass record without a priority encoder. During the initialization sweep only sweep operations run.
 
 ============  ================================================================================
 Stage         Work
@@ -218,9 +218,9 @@ A corrected tag entry, map row or pool vector is written back by the pass that r
 
 An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer, which zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. The occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 
-Eight units report errors: the tag and data checks of the pipeline, the write-data and ack checks of the trackers, the directory, the memory port, the ingress and the sharer pool. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle each held report is written at the write pointer plus the number of held reports of lower sources, when that is below the free slots. The head leaves in every cycle, so its slot counts as free. The slot logic is therefore a prefix count of eight bits, a four-bit add and an eight-way select per slot, all from flops, so the path stays short against the 320 MHz cycle. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Note that the lower sources take the free slots first, so while the queue is full a unit that reports in every cycle (such as write data for no pull) keeps the reports of the higher sources out. They are counted as dropped.
+Nine sources report errors: the tag and data checks of the pipeline, the write-data and ack checks of the trackers, the directory, the memory port, the ingress, the sharer pool and the maintenance sequencer, which reports the deletions of the suspect table. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle each held report is written at the write pointer plus the number of held reports of lower sources, when that is below the free slots. The head leaves in every cycle, so its slot counts as free. The slot logic is therefore a prefix count of nine bits, a four-bit add and a nine-way select per slot, all from flops, so the path stays short against the 320 MHz cycle. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Note that the lower sources take the free slots first, so while the queue is full a unit that reports in every cycle (such as write data for no pull) keeps the reports of the higher sources out. They are counted as dropped. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes the first eight and drops the suspect deletion report.
 
-The ingress slot of the queue also carries ``ErrSuspectFull``. Ingress errors are rare, so a suspect report waits in a register while the ingress reports in the same cycle.
+The ingress slot of the queue also carries ``ErrSuspectFull``. Ingress errors are rare, so a suspect report waits in a register while the ingress reports in the same cycle. ``ErrSuspectDelete`` has a slot of its own, the last one. Each queued deletion request of ``kls_maint`` carries its source, and a deletion from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
 
 Suspect table
 -------------
@@ -239,8 +239,8 @@ Every command starts with a map pass (``PassMaint``), which enters S0 ahead of t
 A deletion then goes on as follows.
 
 #. An invalid or uncorrectable entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted.
-#. A way that a tracker holds, such as a fill in progress, is looked at again eight cycles later, until the tracker has retired. The fill thus completes before its line is flushed.
 #. A valid line is handed to the maintenance tracker as a ``ReqDelete`` of its address. It links behind the trackers of the same line, so it waits until every earlier request to the line has retired, and later requests wait behind it.
+#. A way that a tracker holds, such as a fill in progress, is handed over in the same way, with the line of the holder (the line that the way will hold) and its partition. ``kls_maint`` finds the holder through a compare of every tracker's set and held way, which it reads in the cycle of the S4 result. The deletion thus links behind the holder, the fill completes before its line is flushed, and a request to that line admitted after the deletion waits for it and then misses. When the holder has retired by S4, the deletion starts again with a map pass.
 #. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup is retried.
 #. Its fill pass writes the entry invalid, releases the line's occupancy and pool entry and reports EvDeleted. The tracker retires once its writeback entry is committed, and the command is answered with ``DONE``.
 #. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is.

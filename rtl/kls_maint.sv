@@ -23,7 +23,13 @@ module kls_maint #(
     input  logic                del_valid_i,
     input  logic [SetWidth-1:0] del_set_i,
     input  logic [WayWidth-1:0] del_way_i,
+    input  logic                del_suspect_i,
     output logic                del_ready_o,
+
+    // Deletions of the suspect table, reported as they complete
+    output logic                suspect_done_o,
+    output logic [SetWidth-1:0] suspect_set_o,
+    output logic [WayWidth-1:0] suspect_way_o,
 
     // Background eviction of own lines outside the mask, dropped while busy
     input logic                evict_valid_i,
@@ -42,6 +48,13 @@ module kls_maint #(
     input  logic                       result_held_i,
     input  logic                       result_deleted_i,
 
+    // Tracker that holds the way of the command
+    output logic [                     SetWidth-1:0] holder_set_o,
+    output logic [                     WayWidth-1:0] holder_way_o,
+    input  logic                                     holder_valid_i,
+    input  logic [kls_pkg::line_addr_width(Cfg)-1:0] holder_addr_i,
+    input  logic [     kls_pkg::part_width(Cfg)-1:0] holder_part_i,
+
     // Maintenance tracker
     output logic                                     admit_valid_o,
     output logic [kls_pkg::line_addr_width(Cfg)-1:0] admit_addr_o,
@@ -59,9 +72,7 @@ module kls_maint #(
   `KLS_CORE_TYPES(Cfg)
 
   localparam int unsigned MaintTracker = Cfg.trackers - 1;
-  localparam int unsigned PollCycles = 8;
   localparam int unsigned DelDepth = 4;
-  localparam int unsigned PollWidth = $clog2(PollCycles + 1);
   localparam int unsigned NotServedBit = 63;
   localparam int unsigned DoneBit = 62;
   localparam int unsigned CmdSetLsb = 0;
@@ -80,29 +91,28 @@ module kls_maint #(
     MaintIdle,
     MaintPass,
     MaintResult,
-    MaintPoll,
     MaintAdmit,
     MaintEvict,
     MaintRespond
   } state_e;
 
-  state_e                              state_q;
-  kls_pkg::maint_cmd_t                 cmd_q;
-  logic                                answer_q;
-  logic                                flushed_q;
-  logic                [PollWidth-1:0] poll_q;
-  logic                                evict_q;
-  way_t                                evict_way;
-  line_addr_t                          line_q;
-  part_t                               part_q;
-  logic                [         63:0] rsp_q;
-  logic                [         63:0] rsp_echo;
-  logic                [         63:0] rsp_refused;
-  logic                [         63:0] rsp_tag;
-  logic                [         63:0] rsp_map;
-  tag_entry_t                          entry;
-  set_t                                cmd_set;
-  way_t                                cmd_way;
+  state_e                     state_q;
+  kls_pkg::maint_cmd_t        cmd_q;
+  logic                       answer_q;
+  logic                       suspect_q;
+  logic                       flushed_q;
+  logic                       evict_q;
+  way_t                       evict_way;
+  line_addr_t                 line_q;
+  part_t                      part_q;
+  logic                [63:0] rsp_q;
+  logic                [63:0] rsp_echo;
+  logic                [63:0] rsp_refused;
+  logic                [63:0] rsp_tag;
+  logic                [63:0] rsp_map;
+  tag_entry_t                 entry;
+  set_t                       cmd_set;
+  way_t                       cmd_way;
 
   assign entry   = tag_entry_t'(result_entry_i);
   assign cmd_set = set_t'(cmd_q.set);
@@ -114,6 +124,7 @@ module kls_maint #(
   typedef struct packed {
     set_t set;
     way_t way;
+    logic suspect;
   } del_t;
 
   logic del_pop_valid;
@@ -126,6 +137,9 @@ module kls_maint #(
   logic del_full;
   logic del_empty;
   logic [$clog2(DelDepth+1)-1:0] del_count;
+  del_t del_request;
+
+  assign del_request = '{set: del_set_i, way: del_way_i, suspect: del_suspect_i};
 
   kls_fifo #(
       .T    (del_t),
@@ -135,7 +149,7 @@ module kls_maint #(
       .rst_ni      (rst_ni),
       .push_valid_i(del_push),
       .push_ready_o(del_push_ready),
-      .push_data_i (del_t'{set: del_set_i, way: del_way_i}),
+      .push_data_i (del_request),
       .pop_valid_o (del_pop_valid),
       .pop_ready_i (del_pop),
       .pop_data_o  (del_head),
@@ -148,10 +162,10 @@ module kls_maint #(
   assign unused_del = ^{del_full, del_count};
 
   // Skip a request for the entry asked for last, which every read of its set repeats
-
-  assign del_push = del_valid_i && del_push_ready && !(del_last_valid_q && del_last_q == del_t
-'{set: del_set_i, way: del_way_i}
-      );
+  // The source takes part in the compare, so a suspect request behind an uncorrectable one for
+  // the same entry still runs and is reported.
+  assign del_push = del_valid_i && del_push_ready &&
+      !(del_last_valid_q && del_last_q == del_request);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,7 +173,7 @@ module kls_maint #(
       del_last_q       <= '0;
     end else if (del_push) begin
       del_last_valid_q <= 1'b1;
-      del_last_q       <= '{set: del_set_i, way: del_way_i};
+      del_last_q       <= del_request;
     end else if (state_q == MaintRespond && !answer_q && del_empty) begin
       del_last_valid_q <= 1'b0;
     end
@@ -240,16 +254,17 @@ module kls_maint #(
       state_q   <= MaintIdle;
       cmd_q     <= '0;
       answer_q  <= 1'b0;
+      suspect_q <= 1'b0;
       flushed_q <= 1'b0;
       evict_q   <= 1'b0;
-      poll_q    <= '0;
       line_q    <= '0;
       part_q    <= '0;
       rsp_q     <= '0;
     end else begin
       case (state_q)
         MaintIdle: begin
-          evict_q <= 1'b0;
+          evict_q   <= 1'b0;
+          suspect_q <= 1'b0;
           if (cmd_valid_i && 32'(cmd_i.way) >= Cfg.ways) begin
             cmd_q    <= cmd_i;
             answer_q <= 1'b1;
@@ -260,9 +275,10 @@ module kls_maint #(
             answer_q <= 1'b1;
             state_q  <= MaintPass;
           end else if (del_pop_valid) begin
-            cmd_q    <= '{op: kls_pkg::MaintDelete, set: 10'(del_head.set), way: 4'(del_head.way)};
-            answer_q <= 1'b0;
-            state_q  <= MaintPass;
+            cmd_q     <= '{op: kls_pkg::MaintDelete, set: 10'(del_head.set), way: 4'(del_head.way)};
+            answer_q  <= 1'b0;
+            suspect_q <= del_head.suspect;
+            state_q   <= MaintPass;
           end else if (evict_valid_i) begin
             cmd_q    <= '{op: kls_pkg::MaintReadTag, set: evict_set_i, way: 4'(evict_way)};
             answer_q <= 1'b0;
@@ -296,13 +312,19 @@ module kls_maint #(
                 rsp_q   <= rsp_echo;
                 state_q <= MaintRespond;
               end
+              // Delete a held way behind its holder, on the line that the holder leaves there, so
+              // later requests to that line wait for the deletion. A holder that retired in the
+              // meantime leaves the way to another map pass.
               default: begin
                 if (result_deleted_i) begin
                   rsp_q   <= rsp_echo;
                   state_q <= MaintRespond;
+                end else if (result_held_i && holder_valid_i) begin
+                  line_q  <= holder_addr_i;
+                  part_q  <= holder_part_i;
+                  state_q <= MaintAdmit;
                 end else if (result_held_i) begin
-                  poll_q  <= PollWidth'(PollCycles);
-                  state_q <= MaintPoll;
+                  state_q <= MaintPass;
                 end else begin
                   line_q  <= {entry.tag, cmd_set};
                   part_q  <= entry.part;
@@ -313,13 +335,6 @@ module kls_maint #(
           end
         end
 
-        // Look again once a fill that holds the way may have ended
-        MaintPoll: begin
-          poll_q <= poll_q - 1'b1;
-          if (poll_q == PollWidth'(1)) begin
-            state_q <= MaintPass;
-          end
-        end
         MaintAdmit: begin
           flushed_q <= 1'b0;
           if (admit_ready_i) begin
@@ -361,6 +376,15 @@ module kls_maint #(
 
   assign busy_o = state_q != MaintIdle;
 
+  // Ask the trackers for the holder of the way while the map pass is out
+  assign holder_set_o = cmd_set;
+  assign holder_way_o = cmd_way;
+
+  // Report a suspect deletion once its EvDeleted has been sent
+  assign suspect_done_o = state_q == MaintRespond && suspect_q;
+  assign suspect_set_o = cmd_set;
+  assign suspect_way_o = cmd_way;
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> state_q == MaintResult)
   else $error("kls_maint: map pass result while none is due");
@@ -372,6 +396,9 @@ module kls_maint #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q inside {MaintPass, MaintResult, MaintAdmit} |-> 32'(cmd_q.way) < Cfg.ways)
   else $error("kls_maint: way %0d past %0d ways", cmd_q.way, Cfg.ways);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) suspect_q |-> !answer_q && !evict_q)
+  else $error("kls_maint: suspect mark on a command that is not an internal deletion");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({cmd_valid_i, del_valid_i}))
   else $error("kls_maint: unknown command valid");

@@ -29,6 +29,13 @@ module kls_tracker #(
     input  logic                                     maint_admit_evict_i,
     output logic                                     maint_admit_ready_o,
 
+    // Tracker that holds a way, which a deletion waits behind
+    input  logic [      kls_pkg::set_width(Cfg)-1:0] holder_set_i,
+    input  logic [      kls_pkg::way_width(Cfg)-1:0] holder_way_i,
+    output logic                                     holder_valid_o,
+    output logic [kls_pkg::line_addr_width(Cfg)-1:0] holder_addr_o,
+    output logic [     kls_pkg::part_width(Cfg)-1:0] holder_part_o,
+
     // Read whose corrected line is not yet written back
     input logic                                   retire_hold_valid_i,
     input logic [kls_pkg::tracker_width(Cfg)-1:0] retire_hold_trk_i,
@@ -219,9 +226,13 @@ module kls_tracker #(
   always_comb begin
     for (int unsigned index = 0; index < Trackers; index++) begin
       active[index] = trk_q[index].state != kls_core_pkg::TrkFree;
-      ready_new[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait && trk_q[index].first;
+      // Offer the first pass of an I/O request with the other passes
+      // A stash is ready only once its data has arrived, long after its admission, so in the age
+      // order of new requests it would go ahead of every core request admitted meanwhile.
+      ready_new[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait &&
+          trk_q[index].first && !trk_q[index].io;
       ready_other[index] = trk_q[index].state == kls_core_pkg::TrkReady && !trk_q[index].wdata_wait &&
-          !trk_q[index].first;
+          (!trk_q[index].first || trk_q[index].io);
       pull_ready_vec[index] = active[index] && trk_q[index].pull;
       miss_ready_vec[index] = trk_q[index].state == kls_core_pkg::TrkWait && trk_q[index].miss &&
           !trk_q[index].mem_wait && !trk_q[index].fill;
@@ -515,6 +526,24 @@ module kls_tracker #(
       end
     end
   end
+
+  // Find the tracker that holds a way, and the line and partition it leaves there
+  trk_vec_t holder_match;
+
+  always_comb begin
+    holder_addr_o = '0;
+    holder_part_o = '0;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      holder_match[index] = active[index] && trk_q[index].hold &&
+          trk_q[index].addr[SetWidth-1:0] == holder_set_i && trk_q[index].way == holder_way_i;
+      if (holder_match[index]) begin
+        holder_addr_o |= trk_q[index].addr;
+        holder_part_o |= trk_q[index].stash_fill ? trk_q[index].target_part : trk_q[index].part;
+      end
+    end
+  end
+
+  assign holder_valid_o = holder_match != '0;
 
   assign compack_expected_o = active & compack_vector(trk_q);
 
