@@ -261,7 +261,8 @@ req_part          4 / 2               partition of the queue that the request ca
 tracker           6                   tracker of the operation
 set, way          10, 4 / 10, 3       the tag entry written
 line_valid        1                   the entry holds a valid line after the write
-line_addr         41                  line address (byte address bits [47:7]) of the entry
+line_addr         41                  line address (byte address bits [47:7]) of the entry; for an entry
+                                      that the write invalidates, the line it held
 line_part         4 / 2               partition that owns the line
 line_dirty        1                   the slice copy differs from memory once the memory writes that the slice
                                       has already queued for the line are done
