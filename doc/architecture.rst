@@ -76,6 +76,8 @@ Request flow
 
 A request enters the ingress buffer and waits in the virtual queue of its partition. The arbiter grants one request per cycle among the partitions whose oldest request has a tracker credit. The granted request is admitted: it takes a free tracker, which holds it until it retires, so nothing is ever sent back to the ingress.
 
+The registered ready bits of the ingress are computed one cycle ahead for every outcome of the cycle that can follow: no arrival, or one or two arrivals into each partition, and none, one or two shared entries taken. The arrivals of the cycle only select among these outcomes, and the alternate opening of the core and I/O ports when one request fits is applied after that select, so the request port's payload never reaches the adders of the ready path. This was checked against the previous ingress, which added up the arrivals first, by running both in lockstep on random traffic with limit changes in mid-traffic and resets, for 16 million cycles on the small build with two seeds and on the full build with one, without a difference. That comparison bench is not kept in the repository, because it held a copy of the previous design.
+
 In the cycle after admission, the tracker compares the new line address with every active tracker. If an earlier tracker holds the same line, the new one links behind the youngest of them and waits until it retires. This puts all requests to one line in admission order, whatever their source, and it avoids the loop in which two requests that wait for pulled data would each wait for the other. A WriteBack first makes a lookup pass, which holds its way so that no miss can choose the line as a victim, and only then sends its pull. When the line has arrived in its line buffer, a second pass writes it if the sender still owns the line.
 
 The tag pipeline takes one operation per cycle. The tracker offers newly admitted core requests and other passes (I/O requests, fills, completions and wake-ups, oldest first) in turn, so streaming partitions cannot take every slot from new requests. An I/O request counts with the other passes because a stash becomes ready only when its write data has arrived, long after its admission, and in the age order of new requests it would go ahead of every core request admitted meanwhile. The age order of the trackers is a full order from reset on, so the oldest ready tracker is always a single one, and its one-hot pick selects the pass record without a priority encoder. During the initialization sweep only sweep operations run.
