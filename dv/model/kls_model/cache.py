@@ -860,6 +860,11 @@ class CacheModel(IoRules):
         tracker = request.tracker
         if state.bound.get(tracker) is request:
             del state.bound[tracker]
+        self._release_tracker(slice_index, tracker, request.line)
+
+    def _release_tracker(self, slice_index, tracker, line):
+        """Free a tracker's records of removed lines and its finished snoops."""
+        state = self.slices[slice_index]
         state.released[tracker] = self.now
         # Later uses of the tracker within this call count as after the release
         self.now += 1
@@ -867,7 +872,7 @@ class CacheModel(IoRules):
             if record.tracker != tracker:
                 continue
             pending = record.prior.required(self.build) - record.invalidated
-            if record.line == request.line or not record.removed or not pending:
+            if record.line == line or not record.removed or not pending:
                 del state.records[key]
         state.tracker_snoops[tracker] = [snoop for snoop in state.tracker_snoops.get(tracker, [])
                                          if not snoop.done]

@@ -324,20 +324,10 @@ class IoRules:
         if request.tracker is None:
             return
         io = self.io_slices[slice_index]
-        state = self.slices[slice_index]
         tracker = request.tracker
         if io.by_tracker.get(tracker) is request:
             del io.by_tracker[tracker]
-        state.released[tracker] = self.now
-        self.now += 1
-        for key, record in list(state.records.items()):
-            if record.tracker != tracker:
-                continue
-            pending = record.prior.required(self.build) - record.invalidated
-            if record.line == request.line or not record.removed or not pending:
-                del state.records[key]
-        state.tracker_snoops[tracker] = [snoop for snoop in state.tracker_snoops.get(tracker, [])
-                                         if not snoop.done]
+        self._release_tracker(slice_index, tracker, request.line)
 
     def _io_tracker_reused(self, slice_index, tracker):
         """Another request takes a tracker: the I/O request on it must have retired."""
