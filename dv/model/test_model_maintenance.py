@@ -509,3 +509,63 @@ def test_background_victim():
     assert background_victim(entries, 9, 0, 0xF0, 8, busy={2}) == 3
     assert background_victim(entries, 9, 0, 0xFC, 8) is None
     assert background_victim(entries, 9, 1, 0xFE, 8) == 0
+
+
+def test_second_deletion_reports_nothing():
+    print("a deletion of a deleted entry completes with DONE and reports no EvDeleted")
+    bench = started()
+    model = bench.model
+    model.maint_command(0, 0, SET, 5)
+    bench.deleted(SET, 5)
+    model.maint_response(0, RSP_DONE | command_word(0, SET, 5))
+    model.maint_command(0, 0, SET, 5)
+    model.maint_response(0, RSP_DONE | command_word(0, SET, 5))
+    assert model.finish() == []
+
+
+def test_second_deletion_with_evdeleted():
+    bench = started()
+    model = bench.model
+    model.maint_command(0, 0, SET, 5)
+    bench.deleted(SET, 5)
+    model.maint_response(0, RSP_DONE | command_word(0, SET, 5))
+    model.maint_command(0, 0, SET, 5)
+    flagged("deleted", bench.deleted, SET, 5)
+
+
+def test_deletion_after_queued_restore_reports():
+    print("a deletion queued behind a restore of the entry expects its EvDeleted")
+    bench = started()
+    model = bench.model
+    model.maint_command(0, 0, SET, 5)
+    bench.deleted(SET, 5)
+    model.maint_response(0, RSP_DONE | command_word(0, SET, 5))
+    model.maint_command(0, 3, SET, 5)
+    model.maint_command(0, 0, SET, 5)
+    model.maint_response(0, RSP_DONE | command_word(3, SET, 5))
+    flagged("maintenance", model.maint_response, 0, RSP_DONE | command_word(0, SET, 5))
+
+
+def test_declared_error_counts_once():
+    print("a declared corrected error counts once, whether its report arrives or not")
+    bench = started()
+    model = bench.model
+    model.expect_error(Err.POOL_CORRECTED, 3)
+    for cycle in (10, 20, 30):
+        model.cycle = cycle
+        model.declare_corrected(0, SET, 2)
+    error(bench, Err.POOL_CORRECTED, SET, 2, cycle=15)
+    error(bench, Err.POOL_CORRECTED, SET, 2, cycle=35)
+    error(bench, Err.SUSPECT_DELETE, SET, 2, kind=EventKind.DELETED)
+    assert model.finish() == []
+
+
+def test_declared_errors_below_three():
+    bench = started()
+    model = bench.model
+    model.expect_error(Err.TAG_CORRECTED, 2)
+    for cycle in (10, 20):
+        model.cycle = cycle
+        model.declare_corrected(0, SET, 2)
+        error(bench, Err.TAG_CORRECTED, SET, 2, cycle=cycle)
+    flagged("deleted", bench.deleted, SET, 2)

@@ -403,14 +403,13 @@ async def deletion_flushes_fill_under_way(dut):
 
 
 @cocotb.test()
-async def deletion_of_invalid_and_deleted_entries(dut):
-    """Deleting an invalid entry, and deleting it again, each report EvDeleted and DONE."""
+async def deletion_of_invalid_entry(dut):
+    """Deleting an invalid entry reports EvDeleted and DONE."""
     env = await start(dut, 509, "delete_invalid")
-    for attempt in range(2):
-        before = len(events(env, 1, EventKind.DELETED))
-        await delete(env, 1, 618, 7)
-        env.check(len(events(env, 1, EventKind.DELETED)) == before + 1,
-                  f"deletion {attempt + 1} of an invalid entry reported no EvDeleted")
+    before = len(events(env, 1, EventKind.DELETED))
+    await delete(env, 1, 618, 7)
+    env.check(len(events(env, 1, EventKind.DELETED)) == before + 1, "the deletion of an invalid entry reported no "
+                                                                     "EvDeleted")
     word = await read_map(env, 1, 618)
     env.check(word & 0xFFFF == 0x80, f"deletion map row reads {word & 0xFFFF:#x}, 0x80 expected")
     await check_deleted_way_unused(env, 1, 618, [7])

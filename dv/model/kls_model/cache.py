@@ -414,6 +414,10 @@ class CacheModel(IoRules):
         """The oldest maintenance response of a slice, read and removed."""
         return self.maint.response(self, slice_index, word)
 
+    def declare_corrected(self, slice_index, set_index, way):
+        """A corrected tag, data or pool error that the testbench caused at a set and way."""
+        self.maint.declare_corrected(self, slice_index, set_index, way)
+
     def maint_refuses(self, slice_index):
         """True when a MAINT_CMD write with GO for the slice must end with PSLVERR."""
         return self.maint.refuses(slice_index)

@@ -212,6 +212,7 @@ class Command:
     way: int
     sent: int
     deleted_seen: bool = False
+    repeat: bool = False
 
 
 class SliceMaintenance:
@@ -229,6 +230,7 @@ class SliceMaintenance:
         self.optional_deletions = Counter()
         self.suspect_deletions = 0
         self.deleted_at = {}
+        self.declared = Counter()
         self.counters = Counter()
 
 
@@ -260,17 +262,10 @@ class Maintenance:
                       slice_index, None, f"{Err(err).name} reported for deleted set {place[0]} "
                       f"way {place[1]}")
         if err in SUSPECT_ERRORS:
-            outcome = state.suspect.error(cycle, *place)
-            if outcome == "delete":
-                state.expected_deletions[place] += 1
-                state.suspect_pending.add(place)
-                model.injected[Err.SUSPECT_DELETE] += 1
-            elif outcome == "overflow":
-                model.injected[Err.SUSPECT_FULL] += 1
-            elif outcome == "either":
-                state.optional_deletions[place] += 1
-                model.injected[Err.SUSPECT_FULL] += 1
-                model.injected[Err.SUSPECT_DELETE] += 1
+            if state.declared[place] > 0:
+                state.declared[place] -= 1
+            else:
+                self._suspect_error(model, state, place, cycle)
         elif err == Err.TAG_FATAL and place not in state.fatal_pending and not marked:
             state.fatal_pending.add(place)
             state.lost.add(place)
@@ -288,12 +283,37 @@ class Maintenance:
             state.lost.discard((event["set"], event["way"]))
         self.sync_deleted(model, slice_index)
 
+    def _suspect_error(self, model, state, place, cycle):
+        outcome = state.suspect.error(cycle, *place)
+        if outcome == "delete":
+            state.expected_deletions[place] += 1
+            state.suspect_pending.add(place)
+            model.injected[Err.SUSPECT_DELETE] += 1
+        elif outcome == "overflow":
+            model.injected[Err.SUSPECT_FULL] += 1
+        elif outcome == "either":
+            state.optional_deletions[place] += 1
+            model.injected[Err.SUSPECT_FULL] += 1
+            model.injected[Err.SUSPECT_DELETE] += 1
+
+    def declare_corrected(self, model, slice_index, set_index, way):
+        """A corrected error that the testbench caused, counted in the suspect table now.
+
+        Every corrected error reaches the table, also one whose report the full error
+        queue drops, so a test that floods the queue declares each error it injects.
+        The report of a declared error, when it arrives, is not counted again.
+        """
+        state = self.slices[slice_index]
+        cycle = model.cycle if model.cycle is not None else model.now
+        state.declared[(set_index, way)] += 1
+        self._suspect_error(model, state, (set_index, way), cycle)
+
     def _deleted(self, model, slice_index, place):
         state = self.slices[slice_index]
         state.deleted_at[place] = model.cycle if model.cycle is not None else model.now
         for command in state.commands:
             if (command.op == OP_DELETE and (command.set_index, command.way) == place
-                    and not command.deleted_seen):
+                    and not command.deleted_seen and not command.repeat):
                 command.deleted_seen = True
                 state.map.delete(*place)
                 return
@@ -373,8 +393,25 @@ class Maintenance:
     def command(self, model, slice_index, op, set_index, way):
         """A command that the register port accepted for a slice."""
         state = self.slices[slice_index]
-        state.commands.append(Command(op, set_index, way, model.now))
+        command = Command(op, set_index, way, model.now)
+        if op == OP_DELETE and way < self.build.ways:
+            command.repeat = self._deleted_when_run(state, set_index, way)
+        state.commands.append(command)
         state.waiting += 1
+
+    @staticmethod
+    def _deleted_when_run(state, set_index, way):
+        """True when the entry will already be deleted when a new command runs.
+
+        Commands run in order, so the map bit then follows the last delete or restore
+        of the entry queued before. A bad map row is rewritten by the command, so its
+        entries do not count as deleted here.
+        """
+        deleted = set_index not in state.map.bad and state.map.deleted(set_index, way)
+        for command in state.commands:
+            if (command.set_index, command.way) == (set_index, way) and command.op in (OP_DELETE, OP_RESTORE):
+                deleted = command.op == OP_DELETE
+        return deleted
 
     def outstanding(self, slice_index):
         """Commands not yet answered plus responses not yet removed."""
@@ -414,7 +451,7 @@ class Maintenance:
             self.flag("maintenance", word == expected, slice_index, None,
                       f"{where} answered {word:#018x}, expected {expected:#018x}")
             if command.op == OP_DELETE:
-                self.flag("maintenance", command.deleted_seen, slice_index, None,
+                self.flag("maintenance", command.deleted_seen or command.repeat, slice_index, None,
                           f"{where} answered before its EvDeleted")
                 if not command.deleted_seen:
                     state.map.delete(command.set_index, command.way)
@@ -475,7 +512,7 @@ class Maintenance:
                           f"set {place[0]} way {place[1]} was never deleted ({count} deletions "
                           f"due)")
             for command in state.commands:
-                if command.op == OP_DELETE:
+                if command.op == OP_DELETE and not command.repeat:
                     self.flag("maintenance", command.deleted_seen, index, None,
                               f"deletion of set {command.set_index} way {command.way} never "
                               f"reported EvDeleted")
