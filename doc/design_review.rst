@@ -277,7 +277,7 @@ The I/O channels, stashing, line deletion and restore, the suspect table, poison
      - Partition *p* at its maximum misses in set X, and the maintenance tracker starts the background eviction of *p*'s line V in way 5, which core 1 owns. While the SnpInvalidate is out, core 2 sends ReadShared for V. Only the victim of a miss makes a request wait, so the read hits way 5, snoops core 1 and receives DataShared. The eviction then invalidates the entry, and core 2 holds V with no directory state, so a later write of V never snoops it.
      - data corruption
      - Add to the interface specification that a request that finds the line of a background eviction waits until the eviction is done and then misses, as for the victim of a miss. The eviction waits for the requests to its line admitted before it started.
-     - to be written (``top_background_evict`` has no read of the evicted line during the eviction)
+     - ``test_review3.read_during_background_eviction`` (``top_review3_rows``)
    * - S3
      - A deletion of set X, way 3, which holds line L, sets its map bit while core 1's ReadShared of L waits for its CompAck. Core 2's ReadShared of L is admitted next. When it finds L in way 3 it waits for the deletion, and the deletion waits until no request to L is active, so neither moves. If the rule's "after that" is read as the end of the wait instead, requests that arrive meanwhile still take effect, a hot line keeps one active at all times and the deletion never runs. Every later command and suspect deletion queues behind it.
      - hang
@@ -287,17 +287,17 @@ The I/O channels, stashing, line deletion and restore, the suspect table, poison
      - Core 2's ReadUnique of L, which core 1 holds modified in way W, sends SnpInvalidate. A double-bit upset then hits the tag of W, and a miss of another line in the set finds it uncorrectable, so W is deleted at once. Core 1 acks with its data, and core 2's completion pass finds no entry. If it sends DataUnique, core 2 owns a line that the slice does not hold, and its later WriteBack is dropped as not present. The tracker still held the address and directory state that the rule calls lost. The deletion at once also bypasses the maintenance tracker, although only a command or the suspect table deletes, and adds a second tag change to the miss's own commit.
      - data loss
      - Add to the interface specification that only an uncorrectable entry that no tracker holds is deleted at once. An entry that a tracker holds, as its line or its victim, is rewritten from that tracker's record by its next pass and then deleted by a queued deletion with writeback and back-invalidation. The specification should also say when each of these reports EvDeleted.
-     - ``test_deletion.uncorrectable_tag`` (``top_ecc``) for an entry that no request holds; the held case is to be written
+     - ``test_deletion.uncorrectable_tag`` (``top_ecc``) for an entry that no request holds; ``test_review3.held_entry_turns_uncorrectable`` (``top_review3_held_fatal``) for a ReadUnique that holds it, which fails (see the README's known issues)
    * - S5
      - Way 3 of a busy set X has a stuck tag bit. Every pass over set X reports ErrTagCorrected for way 3 and writes it back in vain, so the suspect table deletes it after three passes. Nothing exempts the tag of a deleted way, which is still read and checked with its set, so the reports go on. The table takes (X, 3) again and asks for its deletion every three passes, the maintenance tracker stays busy deleting a deleted entry, and the reports fill the error queue, which then drops other units' reports. A stuck double-bit error does the same with ErrTagFatal and an EvDeleted per pass.
      - lost reports, maintenance starvation
      - Add to the interface specification that the check result of a deleted way's tag entry is neither reported nor written back, and it does not reach the suspect table.
-     - to be written (built: the tag check of a deleted way is masked at S2)
+     - ``test_review3.deleted_ways_report_nothing`` (``top_review3_rows``)
    * - S6
      - One upset flips a bit of the tag of way 3 in set X, and hits to other lines of set X enter S0 in five consecutive cycles. The first corrects the row and writes it back at S4, but the other four read the array before that write and find the same error at S2. If each reports it, as the rule that every corrected error is reported and recorded says, the suspect table counts three errors within a few cycles and deletes a good entry after one transient upset.
      - spurious deletion
      - Add to the interface specification that an upset is reported once. An operation that receives the row of an earlier operation's write-back through the bypass or the S3 compare drops its own report of that row.
-     - to be written (built: reports of a bypassed row, and of a row whose correction the pass ahead writes back, are dropped at S2)
+     - ``test_review3.upset_reported_once`` (``top_review3_rows``)
    * - S7
      - A corrected data word leaves S5 in the cycle in which another operation finds a corrected tag error at S2. The suspect table takes one report per cycle, so one error is never counted, although every corrected error must be recorded. ErrSuspectFull has no place in the stated order of the reports of one cycle, and it is not said whether a corrected error whose report the full error queue drops still reaches the table.
      - missed deletion, ambiguity
