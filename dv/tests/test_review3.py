@@ -892,6 +892,15 @@ async def deletion_sleeps_on_holder(dut):
     await env.cycles(window)
     baseline = env.ports[0].accepted_count() - accepted
 
+    comp_acks = []
+    ack_sample = env.ports[0]._on_ack
+
+    def on_ack(core, ident, kind, data, poison, on_sent):
+        if core == 5 and kind in (Ack.COMP_ACK, Ack.COMP_ACK_DATA):
+            comp_acks.append((ident, env.cycle))
+        ack_sample(core, ident, kind, data, poison, on_sent)
+
+    env.ports[0]._on_ack = on_ack
     env.delays["snoop"] = (2500, 2500)
     miss = env.request(5, RS, line_b)
     await env.until(lambda: env.snoops(line_a), 1000, "the back-invalidation of line A")
@@ -911,9 +920,12 @@ async def deletion_sleeps_on_holder(dut):
     fills = [event for event in env.commit_log.get(line_b, []) if event.line_valid and event.tracker == miss.tracker]
     env.log.info("FIGURE hits accepted in %d cycles: %d before the deletion, %d while it waits", window, baseline,
                  waiting)
-    env.log.info("deletion answered %#018x; fill of line B at %s; EvDeleted at %s", word,
-                 [event.cycle for event in fills], [event.cycle for event in deleted])
+    retired = [cycle for ident, cycle in comp_acks if ident == miss.tracker]
+    env.log.info("deletion answered %#018x; fill of line B at %s; its CompAck at %s; EvDeleted at %s", word,
+                 [event.cycle for event in fills], retired, [event.cycle for event in deleted])
     env.check(bool(deleted), "no EvDeleted for way 3")
+    env.check(bool(retired) and bool(deleted) and deleted[0].cycle > retired[0],
+              "the deletion was reported before the CompAck of the miss that held the way")
     env.check(not fills or not deleted or deleted[0].cycle > fills[-1].cycle,
               "the deletion was reported before the fill of the miss that held the way")
     env.check(place_of(env, line_b) is None and not env.cores[5].holds(line_b),
