@@ -514,9 +514,11 @@ Malformed input never hangs the slice: it is dropped and logged.
 
 Several units of a slice can report errors in the same cycle. The slice queues every report of a
 cycle, with its set and way, and sends the queued reports on the event port one per cycle, oldest
-first. Reports of the same cycle are queued in the order tag, data, write data, ack, directory, memory, ingress, pool, suspect table, so the reports of one unit keep their order. The queue holds eight reports. A
+first. Reports of the same cycle are queued in the order tag, data, core write data, I/O write data, ack, directory, memory, ingress, pool, suspect table, so the reports of one unit keep their order. A bad core write-data line and a bad I/O write beat in the same cycle therefore give two ``ErrBadWriteData`` reports. The queue holds eight reports. A
 report that arrives while it is full is dropped and counted in the slice's ``SLICE_ERR_DROPPED``
 register, which the register map document describes (section Slice status).
+
+When the reports of a cycle need more slots than are free, the free slots go to the reporting units in rotating order over the list above. The rotation starts at the unit after the last one served in the previous cycle with drops, and at the tag unit after reset. Under a steady flood every unit therefore has its reports queued in turn. The reports that are taken still enter the queue in the order above. Every dropped report is counted exactly.
 
 A tag entry with an uncorrectable error is not used again until reset. If it held a pool pointer, that pool
 entry stays taken and counted in ``POOL_USED`` of the line's partition until reset.
@@ -524,7 +526,7 @@ entry stays taken and counted in ``POOL_USED`` of the line's partition until res
 Suspect table
 ~~~~~~~~~~~~~
 
-Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry, after its EvDeleted and through the error queue, so software can add the entry to its deletion list. The entries are readable through the registers.
+Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue, so up to three reports of one cycle can count on one entry. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. When several reports of one cycle are dropped, each is counted, and the first is logged. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry, after its EvDeleted and through the error queue, so software can add the entry to its deletion list. The entries are readable through the registers.
 
 Line deletion
 ~~~~~~~~~~~~~
@@ -536,7 +538,7 @@ An entry is deleted by a register command or by the suspect table, and restored 
 #. The private holders are invalidated with SnpInvalidate, dirty or owned data is written to memory through the writeback entry kept for deletions, and the tag entry is invalidated. An EvDeleted names the set and way.
 #. A fill that was already under way when the bit was set completes and is then flushed by the deletion.
 
-A deletion of an entry that is already deleted or invalid sets the bit, reports EvDeleted and completes. A restore clears the bit and writes the tag entry invalid with good check bits, and the entry can be allocated from the next request on. A line lost with an uncorrectable tag entry stays counted in its partition's occupancy, and its pool entry stays taken, until reset, even after a restore. A deletion or restore command for a set whose map row is uncorrectable writes the row with every other way deleted.
+A deletion of an invalid entry that is not deleted sets the bit, reports EvDeleted and completes. A deletion of an entry that is already deleted completes with ``DONE``, reports no second EvDeleted and changes nothing else. An entry of a set whose map row is uncorrectable does not count as already deleted here, so its deletion runs as above. A restore clears the bit and writes the tag entry invalid with good check bits, and the entry can be allocated from the next request on. A line lost with an uncorrectable tag entry stays counted in its partition's occupancy, and its pool entry stays taken, until reset, even after a restore. A deletion or restore command for a set whose map row is uncorrectable writes the row with every other way deleted.
 
 Registers
 ---------
