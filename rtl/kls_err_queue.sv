@@ -22,31 +22,35 @@ module kls_err_queue #(
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned SumWidth = CountWidth + 1;
   localparam int unsigned ReportWidth = $bits(report_t);
+  localparam int unsigned SourceWidth = kls_lib_pkg::kls_index_width(Sources);
 
   typedef logic [ReportWidth-1:0] bits_t;
   typedef logic [SumWidth-1:0] sum_t;
+  typedef logic [SourceWidth-1:0] source_t;
 
   // Allow more sources than slots
-  // Reports of one cycle beyond the depth are dropped even by an empty queue, in source order.
+  // Reports of one cycle beyond the depth are dropped even by an empty queue.
   if (Depth < 2 || (Depth & (Depth - 1)) != 0) begin : gen_depth_check
     $error("kls_err_queue: depth %0d must be a power of two", Depth);
   end
 
-  logic  [   Sources-1:0]               held_valid_q;
-  bits_t [   Sources-1:0]               held_q;
-  bits_t [     Depth-1:0]               slots_q;
-  logic  [  PtrWidth-1:0]               write_ptr_q;
-  logic  [  PtrWidth-1:0]               read_ptr_q;
-  logic  [CountWidth-1:0]               count_q;
-  logic  [ DropWidth-1:0]               dropped_q;
-  logic                                 pop;
-  sum_t                                 free;
-  logic  [   Sources-1:0]               accept;
-  logic  [   Sources-1:0][PtrWidth-1:0] target;
-  sum_t                                 accepted;
-  sum_t                                 offered;
-  logic  [     Depth-1:0]               slot_write;
-  bits_t [     Depth-1:0]               slot_data;
+  logic    [   Sources-1:0]               held_valid_q;
+  bits_t   [   Sources-1:0]               held_q;
+  bits_t   [     Depth-1:0]               slots_q;
+  logic    [  PtrWidth-1:0]               write_ptr_q;
+  logic    [  PtrWidth-1:0]               read_ptr_q;
+  logic    [CountWidth-1:0]               count_q;
+  logic    [ DropWidth-1:0]               dropped_q;
+  source_t                                first_q;
+  source_t                                first_next;
+  logic                                   pop;
+  sum_t                                   free;
+  logic    [   Sources-1:0]               accept;
+  logic    [   Sources-1:0][PtrWidth-1:0] target;
+  sum_t                                   accepted;
+  sum_t                                   offered;
+  logic    [     Depth-1:0]               slot_write;
+  bits_t   [     Depth-1:0]               slot_data;
 
   // Register the reports
   // The slot choice then starts from flops, because the data error arrives late from the data
@@ -65,22 +69,42 @@ module kls_err_queue #(
     end
   end
 
-  // Give each held report the next free slot, lower sources first
+  // Hand out the free slots in rotating order from the first source
   // The head leaves in every cycle, so its slot is free again for this cycle's reports.
   assign pop  = (count_q != '0);
   assign free = sum_t'(Depth) - sum_t'(count_q) + sum_t'(pop);
 
   always_comb begin
-    sum_t rank;
-    rank = '0;
-    offered = '0;
+    source_t position[Sources];
+    sum_t    rank;
     for (int source = 0; source < Sources; source++) begin
-      accept[source] = held_valid_q[source] && (rank < free);
-      target[source] = write_ptr_q + PtrWidth'(rank);
-      rank = rank + sum_t'(held_valid_q[source]);
+      position[source] = (source >= int'(first_q)) ? source_t'(source - int'(first_q)) :
+          source_t'(source + Sources - int'(first_q));
     end
-    offered  = rank;
-    accepted = (offered < free) ? offered : free;
+    offered = '0;
+    first_next = first_q;
+    for (int source = 0; source < Sources; source++) begin
+      rank = '0;
+      for (int other = 0; other < Sources; other++) begin
+        rank = rank + sum_t'(held_valid_q[other] && position[other] < position[source]);
+      end
+      accept[source] = held_valid_q[source] && (rank < free);
+      if (held_valid_q[source] && rank == free - 1'b1) begin
+        first_next = (source == Sources - 1) ? '0 : source_t'(source + 1);
+      end
+      offered = offered + sum_t'(held_valid_q[source]);
+    end
+  end
+
+  // Place the accepted reports in source order
+  always_comb begin
+    sum_t order;
+    order = '0;
+    for (int source = 0; source < Sources; source++) begin
+      target[source] = write_ptr_q + PtrWidth'(order);
+      order = order + sum_t'(accept[source]);
+    end
+    accepted = order;
   end
 
   // Steer the accepted reports into their slots
@@ -112,11 +136,15 @@ module kls_err_queue #(
       read_ptr_q  <= '0;
       count_q     <= '0;
       dropped_q   <= '0;
+      first_q     <= '0;
     end else begin
       write_ptr_q <= write_ptr_q + PtrWidth'(accepted);
       read_ptr_q  <= read_ptr_q + PtrWidth'(pop);
       count_q     <= CountWidth'(sum_t'(count_q) - sum_t'(pop) + accepted);
       dropped_q   <= DropWidth'(offered - accepted);
+      if (offered != accepted) begin
+        first_q <= first_next;
+      end
     end
   end
 
@@ -135,6 +163,11 @@ module kls_err_queue #(
   else $error("kls_err_queue: report dropped while a slot was free");
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(slot_write) == 32'(accepted))
   else $error("kls_err_queue: %0d slots written for %0d reports", $countones(slot_write), accepted);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(first_q) < Sources)
+  else $error("kls_err_queue: rotation starts at source %0d of %0d", first_q, Sources);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) offered != accepted |-> accepted == free)
+  else
+    $error("kls_err_queue: %0d of %0d free slots taken while reports were dropped", accepted, free);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(report_valid_i))
   else $error("kls_err_queue: unknown report valid");
 `endif

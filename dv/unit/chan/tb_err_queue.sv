@@ -45,7 +45,9 @@ module tb_err_queue;
 
   // Reference model: a queue of at most Depth reports that sends its oldest in every cycle
   report_t         model_queue           [      $];
-  report_t         model_held            [      $];
+  bit              model_held_valid      [Sources];
+  report_t         model_held            [Sources];
+  int unsigned     model_first = 0;
   int unsigned     model_dropped = 0;
 
   // Totals and what the run reached
@@ -58,6 +60,7 @@ module tb_err_queue;
   int unsigned     drop_cycles = 0;
   int unsigned     sequence_next         [Sources];
   int unsigned     sequence_sent         [Sources] [$];
+  longint unsigned sent_by_source        [Sources];
 
   // Compare the outputs with the model, then advance the model by one clock edge
   always @(posedge clk) begin
@@ -74,32 +77,61 @@ module tb_err_queue;
             "%0d reports counted as dropped, the model dropped %0d", dropped, model_dropped));
       full_cycles += int'(model_queue.size() == Depth);
 
-      // Send the oldest, then take the held reports in source order while there is room
+      // Send the oldest, then take the held reports
       if (model_queue.size() != 0) begin
         void'(model_queue.pop_front());
       end
-      model_dropped = 0;
-      foreach (model_held[index]) begin
-        if (model_queue.size() < Depth) begin
-          model_queue.push_back(model_held[index]);
-        end else begin
-          model_dropped++;
-        end
-      end
-      total_dropped += model_dropped;
-      drop_cycles += int'(model_dropped != 0);
+      take_held();
 
       // Hold the reports of this cycle
-      model_held.delete();
       for (int source = 0; source < Sources; source++) begin
-        if (report_valid[source]) begin
-          model_held.push_back(reports[source]);
-          total_in++;
-        end
+        model_held_valid[source] = report_valid[source];
+        model_held[source] = reports[source];
+        total_in += longint'(report_valid[source]);
       end
       all_source_cycles += int'(report_valid == '1);
     end
   end
+
+  // Give the free slots to the held reports, walking the sources from the first of the rotation
+  // The chosen reports enter the queue in source order, and the rotation moves past the last
+  // source served when some were dropped.
+  function automatic void take_held();
+    bit          chosen[Sources];
+    int unsigned room;
+    int unsigned held;
+    int unsigned taken;
+    int unsigned last;
+    room  = Depth - model_queue.size();
+    held  = 0;
+    taken = 0;
+    last  = model_first;
+    for (int step_index = 0; step_index < Sources; step_index++) begin
+      int unsigned source;
+      source = (model_first + step_index) % Sources;
+      chosen[source] = 1'b0;
+      if (model_held_valid[source]) begin
+        held++;
+        if (taken < room) begin
+          chosen[source] = 1'b1;
+          taken++;
+          last = source;
+        end
+      end
+    end
+    for (int source = 0; source < Sources; source++) begin
+      if (chosen[source]) begin
+        model_queue.push_back(model_held[source]);
+      end
+      model_held_valid[source] = 1'b0;
+    end
+    model_dropped = held - taken;
+    if (model_dropped != 0) begin
+      model_first = (last + 1) % Sources;
+    end
+    total_dropped += model_dropped;
+    drop_cycles += int'(model_dropped != 0);
+  endfunction
 
   // Keep the order of every source, also across drops
   // The reports of a source that were sent before this one and are still listed were dropped.
@@ -114,6 +146,7 @@ module tb_err_queue;
         found = (10'(sequence_sent[source].pop_front()) == value.set);
       end
       check(found, $sformatf("source %0d sends report %0d out of order", source, value.set));
+      sent_by_source[source]++;
     end
   endfunction
 
@@ -145,9 +178,13 @@ module tb_err_queue;
     @(negedge clk);
     rst_n = 1'b0;
     report_valid = '0;
-    total_reset += longint'(model_queue.size() + model_held.size());
+    total_reset += longint'(model_queue.size());
+    for (int source = 0; source < Sources; source++) begin
+      total_reset += longint'(model_held_valid[source]);
+      model_held_valid[source] = 1'b0;
+    end
     model_queue.delete();
-    model_held.delete();
+    model_first   = 0;
     model_dropped = 0;
     for (int source = 0; source < Sources; source++) begin
       sequence_sent[source].delete();
@@ -237,6 +274,35 @@ module tb_err_queue;
     end_case();
   endtask
 
+  // Every source in every cycle reaches the log in turn
+  // From reset, the sources are served one after another, so their counts differ by at most one.
+  task automatic case_flood();
+    longint unsigned sent_before[Sources];
+    longint unsigned fewest;
+    longint unsigned most;
+    begin_case("flood from every source");
+    reset_dut();
+    foreach (sent_before[source]) sent_before[source] = sent_by_source[source];
+    repeat (25 * Sources) drive('1);
+    idle(Depth + 3);
+    fewest = '1;
+    most   = 0;
+    for (int source = 0; source < Sources; source++) begin
+      longint unsigned sent;
+      sent = sent_by_source[source] - sent_before[source];
+      $display("tb_err_queue: flood, source %0d sent %0d reports", source, sent);
+      fewest = (sent < fewest) ? sent : fewest;
+      most   = (sent > most) ? sent : most;
+    end
+    check(fewest >= 25 && most - fewest <= 1, $sformatf(
+          "a flood of %0d cycles gave between %0d and %0d reports per source",
+          25 * Sources,
+          fewest,
+          most
+          ));
+    end_case();
+  endtask
+
   // Random load, with a reset in the middle
   task automatic case_random();
     int unsigned density;
@@ -273,11 +339,14 @@ module tb_err_queue;
     for (int source = 0; source < Sources; source++) begin
       sequence_next[source] = 0;
       sequence_sent[source].delete();
+      sent_by_source[source]   = 0;
+      model_held_valid[source] = 1'b0;
     end
     case_single();
     case_simultaneous();
     case_back_to_back();
     case_full();
+    case_flood();
     case_random();
 
     // Every report is sent or dropped, and the run reached what it aims at
