@@ -220,7 +220,7 @@ A corrected tag entry, map row or pool vector is written back by the pass that r
 
 An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer, which zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. The occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 
-Nine sources report errors: the tag and data checks of the pipeline, the write-data and ack checks of the trackers, the directory, the memory port, the ingress, the sharer pool and the maintenance sequencer, which reports the deletions of the suspect table. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle each held report is written at the write pointer plus the number of held reports of lower sources, when that is below the free slots. The head leaves in every cycle, so its slot counts as free. The slot logic is therefore a prefix count of nine bits, a four-bit add and a nine-way select per slot, all from flops, so the path stays short against the 320 MHz cycle. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Note that the lower sources take the free slots first, so while the queue is full a unit that reports in every cycle (such as write data for no pull) keeps the reports of the higher sources out. They are counted as dropped. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes the first eight and drops the suspect deletion report.
+Ten sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool and the maintenance sequencer, which reports the deletions of the suspect table. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops two.
 
 The ingress slot of the queue also carries ``ErrSuspectFull``. Ingress errors are rare, so a suspect report waits in a register while the ingress reports in the same cycle. ``ErrSuspectDelete`` has a slot of its own, the last one. Each queued deletion request of ``kls_maint`` carries its source, and a deletion from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
 

@@ -158,7 +158,7 @@ package kls_pkg;
   } err_e;
 
   // Error report sources of a slice, and the width of the count that one cycle drops
-  localparam int unsigned ErrSources = 9;
+  localparam int unsigned ErrSources = 10;
   localparam int unsigned ErrDropWidth = $clog2(ErrSources + 1);
 
 

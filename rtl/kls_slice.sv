@@ -284,8 +284,6 @@ module kls_slice #(
   // Events and errors
   logic core_event_valid;
   event_t core_event;
-  logic wdata_error_valid;
-  kls_pkg::err_e wdata_error;
   logic ack_error_valid;
   kls_pkg::err_e ack_error;
   logic tag_error_valid;
@@ -633,11 +631,6 @@ module kls_slice #(
       .io_rsp_ready_i(io_rsp_ready_i)
   );
 
-  // Share the write-data report between both channels
-  // A bad core line and a bad I/O beat in one cycle give one report.
-  assign wdata_error_valid = core_wdata_error_valid || io_wdata_error_valid;
-  assign wdata_error = core_wdata_error_valid ? core_wdata_error : io_wdata_error;
-
   // Memory port
   kls_mem_port #(
       .Cfg     (Cfg),
@@ -866,7 +859,8 @@ module kls_slice #(
     mem_error_valid,
     dir_error_valid,
     ack_error_valid,
-    wdata_error_valid,
+    io_wdata_error_valid,
+    core_wdata_error_valid,
     data_error_valid,
     tag_error_valid
   };
@@ -877,7 +871,8 @@ module kls_slice #(
     error_report_t'{code: mem_error, set: '0, way: '0},
     error_report_t'{code: dir_error, set: '0, way: '0},
     error_report_t'{code: ack_error, set: '0, way: '0},
-    error_report_t'{code: wdata_error, set: '0, way: '0},
+    error_report_t'{code: io_wdata_error, set: '0, way: '0},
+    error_report_t'{code: core_wdata_error, set: '0, way: '0},
     error_report_t'{code: data_error, set: pipe_error_set, way: data_error_way},
     error_report_t'{code: tag_error, set: pipe_error_set, way: tag_error_way}
   };

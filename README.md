@@ -91,7 +91,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The directed cases of `top_io_smoke` drive the I/O pins with their own sender and replace the reference model's calls with a recorder, so they check only against values they wrote.
 - `top_isolation` misses the latency target after two attempts (design review row 12). The better attempt moved the first pass of an I/O request among the tracker passes. Beside the streaming partitions the wait from acceptance to admission rises from 2.0 to 9.0 cycles a read, and admission to the first pipeline pass from 3.5 to 4.1. The replaying partition keeps four reads in flight in each slice, but `PART_TRACKERS.RESERVED` is 2 at reset, and the other partitions hold every shared tracker, as the tracker rules allow. Its third and fourth reads therefore wait for one of its own trackers to retire or for a freed shared tracker that it wins in the round robin. The specification does not say whether the shared trackers are offered under the same threshold as the shared buffer entries, which would change this figure. The test was not rerun with a larger tracker reserve for the replaying partition.
 - A stash whose set count S2 takes while a stash fill of the same set leaves its tracker can count that line twice for one cycle, so the stash goes to memory although the set had room. A pass whose set the pass ahead wrote is retried.
-- A bad core write-data line and a bad I/O write beat in the same cycle give one `ErrBadWriteData` report.
 - The I/O response unit sends one message at a time and picks the lowest-numbered tracker of a kind, so under a steady flood of I/O reads a high-numbered tracker can wait long for its beats.
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
 - The full build misses 320 MHz before placement by 111 ps at the slow corner (`make synth` on the tree with the I/O path, line deletion and the precomputed ingress ready bits, 5.70 M cells, total negative slack −2.8 ns). The five worst paths run from the S4 record of the tag pipeline into the `full_q` flags of `kls_wb_bound`, the bound on no-allocate writeback entries, through its adder chain. The tracker pass picker and the ingress ready bits, the worst paths of earlier runs, are no longer among them: a one-hot oldest pick gave −142 ps and a later tree −274 ps (worst paths in the ingress ready bits), before the ready bits were precomputed for every arrival outcome. Only the five worst paths are reported, so the slack of the next group is not known.
@@ -101,7 +100,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A deletion whose way a fill holds looks again every eight cycles, and a deletion lookup whose way another tracker holds is retried at once, so both take pipeline slots while they wait.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
-- When the error queue is full, lower-numbered sources get the free slots first, so under a flood of errors the dropped reports fall on the ingress, the memory port and the directory. The drop count is exact.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
