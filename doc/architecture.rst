@@ -227,7 +227,7 @@ The ingress slot of the queue also carries ``ErrSuspectFull``. Ingress errors ar
 Suspect table
 -------------
 
-The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It holds 16 flip-flop entries per slice. The slice feeds it from the output of the error queue, so it sees each corrected tag, data or pool error (codes 1, 3 and 5) with its set and way, at most one per cycle. A report that the error queue dropped does not reach the table. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``, and the slice logs ``ErrSuspectFull`` with the dropped report's set and way. Deletion requests go to the maintenance sequencer, which takes them when its queue of internal requests has room. A read port returns any entry to ``SLICE_SUSPECT``, addressed by bits 5:2 of the APB address, and the count goes to ``SLICE_SUSPECT_OVERFLOW``.
+The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It holds 16 flip-flop entries per slice. The slice feeds it ahead of the error queue, from the corrected tag, data and pool reports (codes 1, 3 and 5) with their set and way, so a report that the full queue drops is still counted. The three reports are registered first, as the queue registers them, and the table takes up to three in one cycle on its ports, in the queue's order. Each port sees the entries that the ports before it counted or allocated, so three reports of one cycle on one way request its deletion. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``, and the slice logs ``ErrSuspectFull`` with the set and way of the first report dropped in that cycle (``overflow_set_o``, ``overflow_way_o``). Deletion requests go to the maintenance sequencer, which takes them when its queue of internal requests has room. A read port returns any entry to ``SLICE_SUSPECT``, addressed by bits 5:2 of the APB address, and the count goes to ``SLICE_SUSPECT_OVERFLOW``.
 
 Expiry needs no divider. A free-running 21-bit cycle counter gives the time in ticks of 2^16 cycles (its upper five bits), and each entry keeps the tick of its first report. The entry expires when the current tick is more than 16 ticks past its own, unless its deletion waits. A report therefore counts when it comes at most W cycles after the first report on its entry, where W lies between 2^20 and 2^20 + 2^16 - 1 cycles, depending on where in its tick the first report fell. The unit testbench (``front_suspect`` in ``make test``) checks both ends of that range.
 

@@ -302,7 +302,7 @@ The I/O channels, stashing, line deletion and restore, the suspect table, poison
      - A corrected data word leaves S5 in the cycle in which another operation finds a corrected tag error at S2. The suspect table takes one report per cycle, so one error is never counted, although every corrected error must be recorded. ErrSuspectFull has no place in the stated order of the reports of one cycle, and it is not said whether a corrected error whose report the full error queue drops still reaches the table.
      - missed deletion, ambiguity
      - Feed the table from the units ahead of the error queue, with one input per source or a short queue, and count a report that the error queue drops. The interface specification must place the suspect table as the ninth and last source of the error queue, with ErrSuspectFull carrying the set and way of the dropped error.
-     - ``test_deletion.suspect_pool_error_names_tag_way`` (``top_suspect``); the ninth source is not built
+     - ``test_deletion.suspect_pool_error_names_tag_way`` (``top_suspect``). The table now takes the corrected tag, data and pool reports ahead of the error queue, up to three in a cycle, and the unit testbench (``front_suspect``) checks reports of one cycle on one entry and several drops in one cycle. A top-level flood that fills the error queue while an entry takes its third corrected error is to be written
    * - S8
      - The plan keeps a five-bit tick per suspect entry and expires the entry when the current tick is more than 16 ticks past it. An entry takes one error at cycle 0 and no more. At cycle 2\ :sup:`21` the five-bit difference is 0 again, so unless the entry was freed when it expired it is live again with a count of 1, and two more errors delete the entry.
      - spurious deletion

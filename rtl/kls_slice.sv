@@ -131,7 +131,6 @@ module kls_slice #(
   kls_pkg::err_e ingress_code;
   set_t ingress_set;
   way_t ingress_way;
-  logic suspect_valid;
   logic suspect_del_valid;
   set_t suspect_del_set;
   way_t suspect_del_way;
@@ -139,6 +138,8 @@ module kls_slice #(
   set_t suspect_done_set;
   way_t suspect_done_way;
   logic suspect_overflow;
+  set_t suspect_overflow_set;
+  way_t suspect_overflow_way;
   logic suspect_entry_valid;
   set_t suspect_entry_set;
   way_t suspect_entry_way;
@@ -891,23 +892,47 @@ module kls_slice #(
       .dropped_o     (error_dropped_o)
   );
 
-  // Record corrected tag, data and pool errors in the suspect table, as the queue sends them
-  assign suspect_valid = queued_error_valid && queued_error.code inside
-      {kls_pkg::ErrTagCorrected, kls_pkg::ErrDataCorrected, kls_pkg::ErrPoolCorrected};
+  // Record corrected tag, data and pool errors in the suspect table ahead of the queue
+  // The reports are registered first, because the data error arrives late from the data array's
+  // decoders. The table takes them in the queue's order, so it counts those the queue drops too.
+  localparam int unsigned SuspectPorts = 3;
+
+  logic [SuspectPorts-1:0] suspect_valid_q;
+  set_t [SuspectPorts-1:0] suspect_set_q;
+  way_t [SuspectPorts-1:0] suspect_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      suspect_valid_q <= '0;
+      suspect_set_q   <= '0;
+      suspect_way_q   <= '0;
+    end else begin
+      suspect_valid_q <= {
+        pool_error_valid && pool_error == kls_pkg::ErrPoolCorrected,
+        data_error_valid && data_error == kls_pkg::ErrDataCorrected,
+        tag_error_valid && tag_error == kls_pkg::ErrTagCorrected
+      };
+      suspect_set_q <= {pool_error_set, pipe_error_set, pipe_error_set};
+      suspect_way_q <= {pool_error_way, data_error_way, tag_error_way};
+    end
+  end
 
   kls_suspect #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .Ports(SuspectPorts)
   ) u_suspect (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .err_valid_i     (suspect_valid),
-      .err_set_i       (queued_error.set),
-      .err_way_i       (queued_error.way),
+      .err_valid_i     (suspect_valid_q),
+      .err_set_i       (suspect_set_q),
+      .err_way_i       (suspect_way_q),
       .del_valid_o     (suspect_del_valid),
       .del_set_o       (suspect_del_set),
       .del_way_o       (suspect_del_way),
       .del_ready_i     (suspect_del_ready),
       .overflow_o      (suspect_overflow),
+      .overflow_set_o  (suspect_overflow_set),
+      .overflow_way_o  (suspect_overflow_way),
       .overflow_count_o(suspect_drops_o),
       .read_index_i    (suspect_index_i[kls_pkg::clog2_min1(Cfg.suspect_entries)-1:0]),
       .read_valid_o    (suspect_entry_valid),
@@ -928,25 +953,16 @@ module kls_slice #(
 
   // Log a dropped error as ErrSuspectFull in the ingress slot of the queue
   // Ingress errors are rare, so the report waits in a register while one is queued.
-  set_t suspect_drop_set_q;
-  way_t suspect_drop_way_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       suspect_full_q     <= 1'b0;
       suspect_full_set_q <= '0;
       suspect_full_way_q <= '0;
-      suspect_drop_set_q <= '0;
-      suspect_drop_way_q <= '0;
     end else begin
-      if (suspect_valid) begin
-        suspect_drop_set_q <= queued_error.set;
-        suspect_drop_way_q <= queued_error.way;
-      end
       if (suspect_overflow) begin
         suspect_full_q     <= 1'b1;
-        suspect_full_set_q <= suspect_drop_set_q;
-        suspect_full_way_q <= suspect_drop_way_q;
+        suspect_full_set_q <= suspect_overflow_set;
+        suspect_full_way_q <= suspect_overflow_way;
       end else if (!ingress_error_valid) begin
         suspect_full_q <= 1'b0;
       end

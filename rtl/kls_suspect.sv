@@ -6,16 +6,17 @@ module kls_suspect #(
     localparam int unsigned SetWidth = kls_pkg::set_width(Cfg),
     localparam int unsigned WayWidth = kls_pkg::way_width(Cfg),
     localparam int unsigned IndexWidth = kls_pkg::clog2_min1(Cfg.suspect_entries),
+    parameter int unsigned Ports = 1,
     localparam int unsigned StampWidth = 5,
     localparam int unsigned OverflowWidth = 16
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // Correctable tag, data and pool errors
-    input logic                err_valid_i,
-    input logic [SetWidth-1:0] err_set_i,
-    input logic [WayWidth-1:0] err_way_i,
+    // Correctable tag, data and pool errors, taken in port order
+    input logic [Ports-1:0]               err_valid_i,
+    input logic [Ports-1:0][SetWidth-1:0] err_set_i,
+    input logic [Ports-1:0][WayWidth-1:0] err_way_i,
 
     // Deletion requests
     output logic                del_valid_o,
@@ -23,8 +24,10 @@ module kls_suspect #(
     output logic [WayWidth-1:0] del_way_o,
     input  logic                del_ready_i,
 
-    // Dropped errors
+    // Dropped errors, with the first one of the cycle
     output logic                     overflow_o,
+    output logic [     SetWidth-1:0] overflow_set_o,
+    output logic [     WayWidth-1:0] overflow_way_o,
     output logic [OverflowWidth-1:0] overflow_count_o,
 
     // Read port
@@ -48,6 +51,8 @@ module kls_suspect #(
   typedef logic [StampWidth-1:0] stamp_t;
   typedef logic [IndexWidth-1:0] index_t;
 
+  localparam int unsigned DropWidth = $clog2(Ports + 1);
+
   // Entry state
   logic   [      Entries-1:0] valid_q;
   logic   [      Entries-1:0] requested_q;
@@ -60,19 +65,13 @@ module kls_suspect #(
   logic                       hold_q;
   index_t                     hold_index_q;
   logic                       overflow_q;
+  set_t                       overflow_set_q;
+  way_t                       overflow_way_q;
   logic   [OverflowWidth-1:0] overflow_count_q;
 
   stamp_t                     now;
   stamp_t                     age              [Entries];
   logic   [      Entries-1:0] live;
-  logic   [      Entries-1:0] hit;
-  logic   [      Entries-1:0] free;
-  logic                       any_hit;
-  logic                       any_free;
-  index_t                     free_index;
-  logic                       allocate;
-  logic                       bump;
-  logic                       drop;
   logic                       any_requested;
   index_t                     requested_index;
   index_t                     del_index;
@@ -91,40 +90,26 @@ module kls_suspect #(
 
   assign now = time_q[TimeWidth-1:TickShift];
 
-  // Find live, matching and free entries
+  // Find live entries
   // An entry waiting for its deletion never expires.
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
       age[entry]  = now - stamp_q[entry];
       live[entry] = valid_q[entry] && (requested_q[entry] || age[entry] <= stamp_t'(WindowTicks));
-      hit[entry]  = live[entry] && set_q[entry] == err_set_i && way_q[entry] == err_way_i;
-      free[entry] = !live[entry];
     end
   end
 
-  // Pick the lowest free and waiting entries
+  // Pick the lowest waiting entry
   always_comb begin
-    free_index      = '0;
     requested_index = '0;
     for (int entry = Entries - 1; entry >= 0; entry--) begin
-      if (free[entry]) begin
-        free_index = index_t'(entry);
-      end
       if (live[entry] && requested_q[entry]) begin
         requested_index = index_t'(entry);
       end
     end
   end
 
-  assign any_hit = |hit;
-  assign any_free = |free;
   assign any_requested = |(live & requested_q);
-
-  // Count, allocate or drop the reported error
-  // At most one live entry holds a set and way, so the matching entry counts by its own enable
-  assign bump = err_valid_i && any_hit && !(|(hit & requested_q));
-  assign allocate = err_valid_i && !any_hit && any_free;
-  assign drop = err_valid_i && !any_hit && !any_free;
 
   // Offer the lowest waiting entry and hold it until taken
   assign del_index = hold_q ? hold_index_q : requested_index;
@@ -145,7 +130,76 @@ module kls_suspect #(
     end
   end
 
-  // Update the entries
+  // Count, allocate or drop the errors of the cycle, one port after the other
+  // Each port sees the entries that the ports before it counted or allocated, so errors of one
+  // cycle on one way add up on a single entry. An error on an entry that waits for its deletion
+  // is neither counted nor dropped.
+  logic   [  Entries-1:0] valid_d;
+  logic   [  Entries-1:0] requested_d;
+  set_t                   set_d        [Entries];
+  way_t                   way_d        [Entries];
+  logic   [          1:0] count_d      [Entries];
+  stamp_t                 stamp_d      [Entries];
+  logic   [DropWidth-1:0] drops;
+  set_t                   drop_set;
+  way_t                   drop_way;
+  logic   [  Entries-1:0] full_at_drop;
+
+  always_comb begin
+    valid_d      = live;
+    requested_d  = requested_q;
+    set_d        = set_q;
+    way_d        = way_q;
+    count_d      = count_q;
+    stamp_d      = stamp_q;
+    drops        = '0;
+    drop_set     = '0;
+    drop_way     = '0;
+    full_at_drop = '1;
+    for (int port = 0; port < Ports; port++) begin
+      logic   [Entries-1:0] hit;
+      logic                 found;
+      logic                 placed;
+      index_t               free_index;
+      for (int entry = 0; entry < Entries; entry++) begin
+        hit[entry] = valid_d[entry] && set_d[entry] == err_set_i[port] &&
+            way_d[entry] == err_way_i[port];
+      end
+      found = hit != '0;
+      placed = 1'b0;
+      free_index = '0;
+      for (int entry = Entries - 1; entry >= 0; entry--) begin
+        if (!valid_d[entry]) begin
+          free_index = index_t'(entry);
+          placed = 1'b1;
+        end
+      end
+      if (err_valid_i[port] && found && !(|(hit & requested_d))) begin
+        for (int entry = 0; entry < Entries; entry++) begin
+          if (hit[entry]) begin
+            count_d[entry] = count_d[entry] + 1'b1;
+            requested_d[entry] = count_d[entry] == DeleteCount;
+          end
+        end
+      end else if (err_valid_i[port] && !found && placed) begin
+        valid_d[free_index]     = 1'b1;
+        requested_d[free_index] = 1'b0;
+        set_d[free_index]       = err_set_i[port];
+        way_d[free_index]       = err_way_i[port];
+        count_d[free_index]     = 2'd1;
+        stamp_d[free_index]     = now;
+      end else if (err_valid_i[port] && !found) begin
+        if (drops == '0) begin
+          drop_set = err_set_i[port];
+          drop_way = err_way_i[port];
+        end
+        drops = drops + 1'b1;
+        full_at_drop &= valid_d;
+      end
+    end
+  end
+
+  // Update the entries, and free the one whose deletion is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q     <= '0;
@@ -157,30 +211,15 @@ module kls_suspect #(
         stamp_q[entry] <= '0;
       end
     end else begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (!live[entry]) begin
-          valid_q[entry] <= 1'b0;
-        end
-      end
+      valid_q     <= valid_d;
+      requested_q <= requested_d;
+      set_q       <= set_d;
+      way_q       <= way_d;
+      count_q     <= count_d;
+      stamp_q     <= stamp_d;
       if (del_take) begin
         valid_q[del_index]     <= 1'b0;
         requested_q[del_index] <= 1'b0;
-      end
-      for (int entry = 0; entry < Entries; entry++) begin
-        if (bump && hit[entry]) begin
-          count_q[entry] <= count_q[entry] + 1'b1;
-          if (count_q[entry] + 1'b1 == DeleteCount) begin
-            requested_q[entry] <= 1'b1;
-          end
-        end
-      end
-      if (allocate) begin
-        valid_q[free_index]     <= 1'b1;
-        requested_q[free_index] <= 1'b0;
-        set_q[free_index]       <= err_set_i;
-        way_q[free_index]       <= err_way_i;
-        count_q[free_index]     <= 2'd1;
-        stamp_q[free_index]     <= now;
       end
     end
   end
@@ -189,16 +228,26 @@ module kls_suspect #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_q       <= 1'b0;
+      overflow_set_q   <= '0;
+      overflow_way_q   <= '0;
       overflow_count_q <= '0;
     end else begin
-      overflow_q <= drop;
-      if (drop && overflow_count_q != '1) begin
-        overflow_count_q <= overflow_count_q + 1'b1;
+      overflow_q <= drops != '0;
+      if (drops != '0) begin
+        overflow_set_q <= drop_set;
+        overflow_way_q <= drop_way;
+      end
+      if (32'(overflow_count_q) + 32'(drops) >= 2 ** OverflowWidth) begin
+        overflow_count_q <= '1;
+      end else begin
+        overflow_count_q <= overflow_count_q + OverflowWidth'(drops);
       end
     end
   end
 
   assign overflow_o = overflow_q;
+  assign overflow_set_o = overflow_set_q;
+  assign overflow_way_o = overflow_way_q;
   assign overflow_count_o = overflow_count_q;
 
   // Read one entry
@@ -239,7 +288,7 @@ module kls_suspect #(
   else $error("kls_suspect: deletion request changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) del_valid_o |-> requested_q[del_index])
   else $error("kls_suspect: deletion request for an entry that did not ask for one");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop |-> &valid_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drops != '0 |-> &full_at_drop)
   else $error("kls_suspect: error dropped while an entry was free");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q & requested_q) == requested_q)
   else $error("kls_suspect: deletion pending on an invalid entry");

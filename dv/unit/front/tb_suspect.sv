@@ -8,6 +8,7 @@ module tb_suspect;
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Entries = Cfg.suspect_entries;
+  localparam int unsigned Ports = 3;
   localparam int unsigned OverflowMax = 65_535;
   localparam longint Tick = 64'd1 << 16;
   localparam longint Window = 64'd1 << 20;
@@ -18,25 +19,28 @@ module tb_suspect;
   `KLS_UNIT_CLOCK("tb_suspect", Period / 2, WatchdogCycles)
 
   // Device under test
-  logic        err_valid;
-  set_t        err_set;
-  way_t        err_way;
-  logic        del_valid;
-  set_t        del_set;
-  way_t        del_way;
-  logic        del_ready;
-  logic        overflow;
-  logic [15:0] overflow_count;
-  logic [ 3:0] read_index;
-  logic        read_valid;
-  set_t        read_set;
-  way_t        read_way;
-  logic [ 1:0] read_count;
-  logic        read_requested;
-  logic [ 4:0] read_stamp;
+  logic [Ports-1:0] err_valid;
+  set_t [Ports-1:0] err_set;
+  way_t [Ports-1:0] err_way;
+  logic             del_valid;
+  set_t             del_set;
+  way_t             del_way;
+  logic             del_ready;
+  logic             overflow;
+  set_t             overflow_set;
+  way_t             overflow_way;
+  logic [     15:0] overflow_count;
+  logic [      3:0] read_index;
+  logic             read_valid;
+  set_t             read_set;
+  way_t             read_way;
+  logic [      1:0] read_count;
+  logic             read_requested;
+  logic [      4:0] read_stamp;
 
   kls_suspect #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .Ports(Ports)
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -48,6 +52,8 @@ module tb_suspect;
       .del_way_o       (del_way),
       .del_ready_i     (del_ready),
       .overflow_o      (overflow),
+      .overflow_set_o  (overflow_set),
+      .overflow_way_o  (overflow_way),
       .overflow_count_o(overflow_count),
       .read_index_i    (read_index),
       .read_valid_o    (read_valid),
@@ -85,11 +91,15 @@ module tb_suspect;
     bit     requested;
   } suspect_t;
 
-  suspect_t    model          [Entries];
+  suspect_t    model                [Entries];
   bit          offer_held;
   int          offer_index;
   int unsigned model_overflow;
   bit          model_pulse;
+  int          model_drop_set;
+  int          model_drop_way;
+  int unsigned multi_drops;
+  int unsigned same_cycle_deletions;
   int unsigned deletions;
   int unsigned reuses;
 
@@ -120,42 +130,54 @@ module tb_suspect;
   endfunction
 
   // Apply one cycle of input to the model, at the cycle the table samples it
-  function automatic void model_cycle(bit valid, int set, int way, bit ready, longint at);
+  // The ports are taken one after another, each seeing what the ports before it did.
+  function automatic void model_cycle(bit valid[Ports], int set[Ports], int way[Ports], bit ready,
+                                      longint at);
     int offer;
     int hit;
     int slot;
+    int drops;
     offer = offered();
-    hit = find(set, way, at);
     model_pulse = 1'b0;
-    if (valid && hit >= 0) begin
-      if (!model[hit].requested) begin
-        model[hit].count++;
-        model[hit].requested = (model[hit].count == 3);
-      end
-    end else if (valid) begin
-      slot = -1;
-      for (int index = Entries - 1; index >= 0; index--) begin
-        if (!live(index, at)) begin
-          slot = index;
+    drops = 0;
+    for (int port = 0; port < Ports; port++) begin
+      hit = find(set[port], way[port], at);
+      if (valid[port] && hit >= 0) begin
+        if (!model[hit].requested) begin
+          model[hit].count++;
+          model[hit].requested = (model[hit].count == 3);
         end
-      end
-      if (slot >= 0) begin
-        reuses += int'(model[slot].valid);
-        model[slot] = '{
-            valid: 1'b1,
-            set: set,
-            way: way,
-            count: 1,
-            first: at,
-            requested: 1'b0
-        };
-      end else begin
-        model_pulse = 1'b1;
-        if (model_overflow < OverflowMax) begin
-          model_overflow++;
+      end else if (valid[port]) begin
+        slot = -1;
+        for (int index = Entries - 1; index >= 0; index--) begin
+          if (!live(index, at)) begin
+            slot = index;
+          end
+        end
+        if (slot >= 0) begin
+          reuses += int'(model[slot].valid);
+          model[slot] = '{
+              valid: 1'b1,
+              set: set[port],
+              way: way[port],
+              count: 1,
+              first: at,
+              requested: 1'b0
+          };
+        end else begin
+          if (!model_pulse) begin
+            model_drop_set = set[port];
+            model_drop_way = way[port];
+          end
+          model_pulse = 1'b1;
+          drops++;
+          if (model_overflow < OverflowMax) begin
+            model_overflow++;
+          end
         end
       end
     end
+    multi_drops += int'(drops > 1);
     if (offer >= 0 && ready) begin
       model[offer].valid = 1'b0;
       model[offer].requested = 1'b0;
@@ -184,6 +206,16 @@ module tb_suspect;
     end
     check(overflow == model_pulse, $sformatf(
           "overflow pulse %0b, expected %0b", overflow, model_pulse));
+    if (overflow && model_pulse) begin
+      check(overflow_set == set_t'(model_drop_set) && overflow_way == way_t'(model_drop_way),
+            $sformatf(
+            "dropped error named as set %0d way %0d, expected set %0d way %0d",
+            overflow_set,
+            overflow_way,
+            model_drop_set,
+            model_drop_way
+            ));
+    end
     check(overflow_count == 16'(model_overflow), $sformatf(
           "overflow count %0d, expected %0d", overflow_count, model_overflow));
     if (whole_table) begin
@@ -218,9 +250,9 @@ module tb_suspect;
   // The cases hand each cycle to one driver process. Verilator copies a task body into every
   // call, and the checks in every step made its build take minutes.
   typedef struct {
-    bit valid;
-    int set;
-    int way;
+    bit valid[Ports];
+    int set[Ports];
+    int way[Ports];
     bit ready;
     bit whole_table;
   } stimulus_t;
@@ -230,16 +262,36 @@ module tb_suspect;
   event      cycle_done;
 
   task automatic step(bit valid, int set, int way, bit ready, bit whole_table = 1'b0);
-    next_cycle = '{valid, set, way, ready, whole_table};
+    for (int port = 0; port < Ports; port++) begin
+      next_cycle.valid[port] = (port == 0) && valid;
+      next_cycle.set[port]   = set;
+      next_cycle.way[port]   = way;
+    end
+    next_cycle.ready = ready;
+    next_cycle.whole_table = whole_table;
+    cycle_pending = 1'b1;
+    @(cycle_done);
+  endtask
+
+  // Drive every port in one cycle
+  task automatic step_ports(bit valid[Ports], int set[Ports], int way[Ports], bit ready,
+                            bit whole_table = 1'b0);
+    next_cycle.valid = valid;
+    next_cycle.set = set;
+    next_cycle.way = way;
+    next_cycle.ready = ready;
+    next_cycle.whole_table = whole_table;
     cycle_pending = 1'b1;
     @(cycle_done);
   endtask
 
   always @(negedge clk) begin
     if (cycle_pending) begin
-      err_valid = next_cycle.valid;
-      err_set   = set_t'(next_cycle.set);
-      err_way   = way_t'(next_cycle.way);
+      for (int port = 0; port < Ports; port++) begin
+        err_valid[port] = next_cycle.valid[port];
+        err_set[port]   = set_t'(next_cycle.set[port]);
+        err_way[port]   = way_t'(next_cycle.way[port]);
+      end
       del_ready = next_cycle.ready;
       #1;
       compare(next_cycle.whole_table);
@@ -274,7 +326,7 @@ module tb_suspect;
   task automatic reset_dut();
     @(negedge clk);
     rst_n     = 1'b0;
-    err_valid = 1'b0;
+    err_valid = '0;
     del_ready = 1'b0;
     repeat (2) @(negedge clk);
     #1;
@@ -286,6 +338,8 @@ module tb_suspect;
     offer_index = 0;
     model_overflow = 0;
     model_pulse = 1'b0;
+    model_drop_set = 0;
+    model_drop_way = 0;
     deletions = 0;
     reuses = 0;
     rst_n = 1'b1;
@@ -436,6 +490,37 @@ module tb_suspect;
     end_case();
   endtask
 
+  // Errors of one cycle on one way add up, and the drops of one cycle are all counted
+  task automatic case_same_cycle();
+    bit valid[Ports];
+    int set  [Ports];
+    int way  [Ports];
+    begin_case("errors of one cycle");
+    reset_dut();
+    valid = '{default: 1'b1};
+    set   = '{default: 60};
+    way   = '{default: 2};
+    step_ports(valid, set, way, 1'b0, 1'b1);
+    expect_deletion(60, 2);
+    same_cycle_deletions++;
+    set = '{61, 62, 61};
+    way = '{1, 1, 1};
+    step_ports(valid, set, way, 1'b0, 1'b1);
+    step(1'b1, 61, 1, 1'b0, 1'b1);
+    expect_deletion(61, 1);
+    same_cycle_deletions++;
+    for (int line = 1; line < Entries; line++) begin
+      step(1'b1, 100 + line, line % Cfg.ways, 1'b0);
+    end
+    set = '{300, 62, 301};
+    way = '{0, 1, 4};
+    step_ports(valid, set, way, 1'b0, 1'b1);
+    step(1'b0, 0, 0, 1'b0, 1'b1);
+    check(overflow_count == 16'd2, $sformatf(
+          "overflow count %0d after two drops in one cycle", overflow_count));
+    end_case();
+  endtask
+
   // Random errors over small and large sets of lines, with long gaps and random backpressure
   task automatic case_random();
     int lines;
@@ -448,7 +533,19 @@ module tb_suspect;
       for (int cycle_index = 0; cycle_index < 300; cycle_index++) begin
         valid = $urandom_range(3, 0) != 0;
         ready = $urandom_range(2, 0) == 0;
-        step(valid, $urandom_range(lines - 1, 0), burst % 2, ready, cycle_index % 16 == 0);
+        if (burst % 4 == 3) begin
+          bit port_valid[Ports];
+          int port_set  [Ports];
+          int port_way  [Ports];
+          for (int port = 0; port < Ports; port++) begin
+            port_valid[port] = $urandom_range(2, 0) != 0;
+            port_set[port]   = $urandom_range(lines - 1, 0);
+            port_way[port]   = $urandom_range(1, 0);
+          end
+          step_ports(port_valid, port_set, port_way, ready, cycle_index % 16 == 0);
+        end else begin
+          step(valid, $urandom_range(lines - 1, 0), burst % 2, ready, cycle_index % 16 == 0);
+        end
       end
       step(1'b0, 0, 0, 1'b0, 1'b1);
       idle(longint'($urandom_range(32'd200_000, 32'd10)));
@@ -456,8 +553,9 @@ module tb_suspect;
     end
     $display({"tb_suspect: random traffic ended at cycle %0d with %0d deletions, %0d drops",
               " and %0d reuses of expired entries"}, now_cycle, deletions, model_overflow, reuses);
-    check(deletions > 0 && model_overflow > 0 && reuses > 0,
-          "random traffic missed deletions, drops or reuses of expired entries");
+    $display("tb_suspect: %0d cycles with more than one drop", multi_drops);
+    check(deletions > 0 && model_overflow > 0 && reuses > 0 && multi_drops > 0,
+          "random traffic missed deletions, drops, drops within one cycle or reuses");
     reset_dut();
     step(1'b0, 0, 0, 1'b0, 1'b1);
     end_case();
@@ -465,9 +563,11 @@ module tb_suspect;
 
   // Run every case
   initial begin
-    err_valid  = 1'b0;
+    err_valid  = '0;
     err_set    = '0;
     err_way    = '0;
+    multi_drops = 0;
+    same_cycle_deletions = 0;
     del_ready  = 1'b0;
     read_index = '0;
     case_three_in_window();
@@ -476,6 +576,7 @@ module tb_suspect;
     case_overflow();
     case_reuse_expired();
     case_held_request();
+    case_same_cycle();
     case_random();
     `KLS_UNIT_VERDICT("tb_suspect")
   end

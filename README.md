@@ -96,7 +96,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full build misses 320 MHz before placement by 111 ps at the slow corner (`make synth` on the tree with the I/O path, line deletion and the precomputed ingress ready bits, 5.70 M cells, total negative slack −2.8 ns). The five worst paths run from the S4 record of the tag pipeline into the `full_q` flags of `kls_wb_bound`, the bound on no-allocate writeback entries, through its adder chain. The tracker pass picker and the ingress ready bits, the worst paths of earlier runs, are no longer among them: a one-hot oldest pick gave −142 ps and a later tree −274 ps (worst paths in the ingress ready bits), before the ready bits were precomputed for every arrival outcome. Only the five worst paths are reported, so the slack of the next group is not known.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
-- The suspect table sees the corrected errors that leave the error queue, so a report that the queue drops is not counted there. `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported.
+- `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported, and only the first report that the suspect table drops in a cycle is logged, although each is counted.
 - A deletion whose way a fill holds looks again every eight cycles, and a deletion lookup whose way another tracker holds is retried at once, so both take pipeline slots while they wait.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
@@ -107,5 +107,4 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
 - Every unit now runs at the top level, but the `coverage`, `formal` and `pnr` targets are not written yet, so line and branch coverage, the formal proofs and the layout are not measured.
 - A request that holds an entry whose tag becomes uncorrectable is not shown to complete from its tracker's record before the entry is deleted (design review S4); no test covers that case. A read of a line during its background eviction (design review S2) and the suppressed reports of deleted ways and bypassed rows (S5, S6) have no directed test either.
-- The suspect table is fed from the error queue's output, so it does not see a corrected report that the full queue drops, although the specification says every corrected report reaches it (design review S7).
 - `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
