@@ -21,6 +21,7 @@
     part_t part; \
     part_t target_part; \
     txn_t txn; \
+    kls_pkg::maint_op_e maint_op; \
     way_t way; \
     logic hit; \
     logic ack_data; \

@@ -204,7 +204,7 @@ module kls_maint #(
     pass.op = kls_pkg::ReqDelete;
     pass.addr = line_addr_t'(cmd_set);
     pass.way = cmd_way;
-    pass.txn = txn_t'(cmd_q.op);
+    pass.maint_op = cmd_q.op;
     pass_o = issue_port_t'(pass);
   end
 

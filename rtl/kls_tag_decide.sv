@@ -90,19 +90,18 @@ module kls_tag_decide #(
   assign complete = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassComplete;
 
   // Maintenance passes: the map pass of a command, and the deletion of a line on its tracker
-  // A map pass carries its command in the low bits of the transaction id, which it has no use for.
   logic               maint;
   kls_pkg::maint_op_e maint_op;
   logic               delete_lookup;
   logic               delete_fill;
 
   assign maint = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassMaint;
-  assign maint_op = kls_pkg::maint_op_e'(s3_q.op.txn[1:0]);
+  assign maint_op = s3_q.op.maint_op;
   assign delete_lookup = lookup && s3_q.op.op == kls_pkg::ReqDelete;
   assign delete_fill = fill && s3_q.op.op == kls_pkg::ReqDelete;
 
   // Scrub pass: write back a corrected line and poison the beats that could not be corrected
-  // The beats ride in the low bits of the transaction id, as the map pass's command does.
+  // The beats ride in the low bits of the transaction id.
   logic    scrub;
   poison_t scrub_poison;
 

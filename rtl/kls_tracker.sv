@@ -314,6 +314,7 @@ module kls_tracker #(
           part: trk_q[index].part,
           target_part: trk_q[index].target_part,
           txn: trk_q[index].txn,
+          maint_op: kls_pkg::MaintDelete,
           way: trk_q[index].way,
           hit: trk_q[index].hit,
           ack_data: trk_q[index].ack_data,

@@ -192,7 +192,7 @@ module tb_maint;
           pass.addr[kls_pkg::set_width(
         Cfg
         )-1:0] == set_t'(command.set) && pass.way == way_t'(command.way) &&
-            pass.txn[1:0] == command.op,
+            pass.maint_op == command.op && pass.txn == '0,
         $sformatf("map pass %p for command %p", pass, command));
     passes++;
     @(negedge clk);
@@ -207,8 +207,12 @@ module tb_maint;
     result_deleted = deleted;
     #1;
     check(holder_set == set_t'(command.set) && holder_way == way_t'(command.way), $sformatf(
-          "holder asked for set %0d way %0d during the pass of set %0d way %0d", holder_set,
-          holder_way, command.set, command.way));
+          "holder asked for set %0d way %0d during the pass of set %0d way %0d",
+          holder_set,
+          holder_way,
+          command.set,
+          command.way
+          ));
     @(negedge clk);
     result_valid = 1'b0;
     holder_valid = 1'b0;

@@ -128,7 +128,7 @@ module tb_maint_queue;
     expected.op = seen.op;
     expected.addr = line_addr_t'(set_t'(seen.addr));
     expected.way = seen.way;
-    expected.txn = txn_t'(kls_pkg::MaintDelete);
+    expected.maint_op = kls_pkg::MaintDelete;
     return expected;
   endfunction
 
