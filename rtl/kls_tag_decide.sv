@@ -541,9 +541,13 @@ module kls_tag_decide #(
     s4_d.evict_ways = stale;
 
     // Set or clear the map bit, rewriting a row that cannot be corrected
+    // A deletion of an entry that is already deleted writes nothing and reports nothing.
     s4_d.maint = maint;
     s4_d.maint_held = held[s3_q.op.way];
-    if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore}) begin
+    s4_d.maint_deleted = maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] &&
+        !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal;
+    if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
+        !s4_d.maint_deleted) begin
       if (maint_op == kls_pkg::MaintDelete) begin
         s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) | way_bit;
       end else begin
@@ -551,11 +555,13 @@ module kls_tag_decide #(
       end
       s4_d.row.map_fatal = 1'b0;
     end
-    s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore};
+    s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
+        !s4_d.maint_deleted;
 
     // Delete an invalid or uncorrectable entry at once, unless a fill already holds its way
     // Zeroing the entry ends the repeated ErrTagFatal reports of its set.
-    if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid) begin
+    if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid &&
+        !s4_d.maint_deleted) begin
       s4_d.row.tags[entry_way]  = '0;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;

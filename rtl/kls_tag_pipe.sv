@@ -732,7 +732,7 @@ module kls_tag_pipe #(
   assign maint_map_o = s4_q.row.deleted;
   assign maint_map_fatal_o = s4_q.row.map_fatal;
   assign maint_held_o = s4_q.maint_held;
-  assign maint_deleted_o = s4_q.event_deleted;
+  assign maint_deleted_o = s4_q.event_deleted || s4_q.maint_deleted;
 
   assign evict_valid_o = s4_q.valid && s4_q.evict;
   assign evict_set_o = s4_q.set;

@@ -107,6 +107,7 @@
     way_t pool_error_way; \
     logic maint; \
     logic maint_held; \
+    logic maint_deleted; \
     logic scrub; \
     logic evict; \
     tag_t event_old_tag; \

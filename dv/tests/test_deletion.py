@@ -14,8 +14,8 @@ from env.inject import flip_data, flip_map, flip_pool, flip_tag  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from kls_model.maintenance import (OP_DELETE, OP_READ_MAP, OP_READ_TAG, OP_RESTORE, WINDOW_MAX,  # noqa: E402
-                                   background_victim, decode_tag)
+from kls_model.maintenance import (OP_DELETE, OP_READ_MAP, OP_READ_TAG, OP_RESTORE, RSP_DONE,  # noqa: E402
+                                   WINDOW_MAX, background_victim, decode_tag)
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -404,13 +404,16 @@ async def deletion_flushes_fill_under_way(dut):
 
 @cocotb.test()
 async def deletion_of_invalid_and_deleted_entries(dut):
-    """Deleting an invalid entry, and deleting it again, each report EvDeleted and DONE."""
+    """Deleting an invalid entry reports EvDeleted and DONE, and deleting it again reports only DONE."""
     env = await start(dut, 509, "delete_invalid")
     for attempt in range(2):
         before = len(events(env, 1, EventKind.DELETED))
-        await delete(env, 1, 618, 7)
-        env.check(len(events(env, 1, EventKind.DELETED)) == before + 1,
-                  f"deletion {attempt + 1} of an invalid entry reported no EvDeleted")
+        word = await delete(env, 1, 618, 7)
+        expected = 1 if attempt == 0 else 0
+        env.check(len(events(env, 1, EventKind.DELETED)) == before + expected,
+                  f"deletion {attempt + 1} of an invalid entry reported "
+                  f"{len(events(env, 1, EventKind.DELETED)) - before} EvDeleted, {expected} expected")
+        env.check(bool(word & RSP_DONE), f"deletion {attempt + 1} answered {word:#018x} without DONE")
     word = await read_map(env, 1, 618)
     env.check(word & 0xFFFF == 0x80, f"deletion map row reads {word & 0xFFFF:#x}, 0x80 expected")
     await check_deleted_way_unused(env, 1, 618, [7])

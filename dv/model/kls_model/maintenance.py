@@ -414,7 +414,10 @@ class Maintenance:
             self.flag("maintenance", word == expected, slice_index, None,
                       f"{where} answered {word:#018x}, expected {expected:#018x}")
             if command.op == OP_DELETE:
-                self.flag("maintenance", command.deleted_seen, slice_index, None,
+                # A deletion of an entry that is already deleted reports no EvDeleted
+                already = (not command.deleted_seen and command.set_index not in state.map.bad
+                           and state.map.deleted(command.set_index, command.way))
+                self.flag("maintenance", command.deleted_seen or already, slice_index, None,
                           f"{where} answered before its EvDeleted")
                 if not command.deleted_seen:
                     state.map.delete(command.set_index, command.way)
