@@ -243,7 +243,7 @@ A deletion then goes on as follows.
 #. An invalid or uncorrectable entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. An invalid entry whose way is already deleted, in a good map row, is left as it is. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``.
 #. A valid line is handed to the maintenance tracker as a ``ReqDelete`` of its address. It links behind the trackers of the same line, so it waits until every earlier request to the line has retired, and later requests wait behind it.
 #. A way that a tracker holds, such as a fill in progress, is handed over in the same way, with the line of the holder (the line that the way will hold) and its partition. ``kls_maint`` finds the holder through a compare of every tracker's set and held way, which it reads in the cycle of the S4 result. The deletion thus links behind the holder, the fill completes before its line is flushed, and a request to that line admitted after the deletion waits for it and then misses. When the holder has retired by S4, the deletion starts again with a map pass.
-#. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup is retried.
+#. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup sleeps until that tracker retires, as a lookup whose line is another miss's victim does, so it takes no pipeline slot while it waits. The holder is the tracker whose set and held way match the maintenance command's in the cycle of S3, or the pass in S4. A holder that retired between S1 and S3 leaves no tracker to wait for, and the lookup is then retried once.
 #. Its fill pass writes the entry invalid, releases the line's occupancy and pool entry and reports EvDeleted. The tracker retires once its writeback entry is committed, and the command is answered with ``DONE``.
 #. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is.
 

@@ -241,6 +241,7 @@ module kls_core #(
   logic       holder_valid;
   line_addr_t holder_addr;
   part_t      holder_part;
+  trk_vec_t   holders;
   logic       maint_deleted;
   logic       maint_admit_valid;
   line_addr_t maint_admit_addr;
@@ -343,6 +344,7 @@ module kls_core #(
       .holder_valid_o     (holder_valid),
       .holder_addr_o      (holder_addr),
       .holder_part_o      (holder_part),
+      .holders_o          (holders),
       .retire_hold_valid_i(scrub_hold_valid),
       .retire_hold_trk_i  (scrub_hold_trk),
       .issue_valid_o      (issue_valid),
@@ -456,6 +458,7 @@ module kls_core #(
       .trk_cmp_set_o     (cmp_set),
       .trk_cmp_victim_i  (cmp_victim),
       .trk_cmp_held_i    (cmp_held),
+      .trk_holders_i     (holders),
       .trk_cmp_part_o    (cmp_part),
       .trk_cmp_stash_i   (cmp_stash),
       .retire_valid_i    (retire_valid),

@@ -23,6 +23,7 @@ module kls_tag_decide #(
 
     // Changes since S2
     input logic [         Cfg.trackers-1:0] retire_mask_i,
+    input logic [         Cfg.trackers-1:0] holders_i,
     input logic [   Cfg.pending_writes-1:0] pw_done_mask_i,
     input logic                             wb_freed_i,
     input logic [kls_pkg::BeatsPerLine-1:0] lb_pipe_poison_i,
@@ -344,8 +345,10 @@ module kls_tag_decide #(
   kls_core_pkg::outcome_e hazard_outcome;
   kls_core_pkg::outcome_e outcome;
   kls_core_pkg::sleep_e   sleep;
+  kls_core_pkg::sleep_e   bound_sleep;
   kls_core_pkg::sleep_e   hazard_sleep;
   trk_t                   hazard_owner;
+  trk_t                   sleep_owner;
   pw_idx_t                pending_idx;
   logic                   bound_hit;
 
@@ -353,7 +356,7 @@ module kls_tag_decide #(
   // It sleeps as if no entry were free, but on the partition's own wake-up, so that it does not
   // take the wake-ups of the shared entries from other partitions.
   assign bound_hit = bound_full_i[s3_q.op.part] && unique_op;
-  assign sleep = (hazard_sleep == kls_core_pkg::SlpWbOther && bound_hit) ?
+  assign bound_sleep = (hazard_sleep == kls_core_pkg::SlpWbOther && bound_hit) ?
       kls_core_pkg::SlpWbBound : hazard_sleep;
 
   kls_tag_hazard #(
@@ -396,13 +399,50 @@ module kls_tag_decide #(
 
   assign pool_retry = (pool_used && !s3_q.pool_known) ||
       (snoop_busy_i && (((lookup || complete) && snoop) || (victim_snoop && !victim_pool)));
-  // Retry a deletion while another tracker still holds its way
+  // Sleep a deletion on the tracker that holds its way
+  // The holders come from the trackers' compare with the maintenance command's set and way, which
+  // are the deletion's own, and from the pass in S4. A holder that retired since S1 leaves the way
+  // held in the S1 compare only, so the deletion then looks again at once.
+  logic delete_held;
+  logic delete_holder_found;
+  trk_t delete_holder;
+  logic delete_sleep;
   logic delete_retry;
 
-  assign delete_retry = delete_hit && held[s3_q.op.way];
-  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit &&
-                    (pool_retry || stash_retry || delete_retry)) ?
-      kls_core_pkg::OutRetry : hazard_outcome;
+  always_comb begin
+    trk_vec_t holders;
+    holders = holders_i & ~retire_mask_i & ~(trk_vec_t'(1) << s3_q.op.tracker);
+    delete_holder_found = holders != '0;
+    delete_holder = '0;
+    for (int unsigned index = 0; index < Cfg.trackers; index++) begin
+      if (holders[index]) begin
+        delete_holder = trk_t'(index);
+      end
+    end
+    if (s4_q.hold.valid && s4_q.hold.hold && s3_q.same_set_ahead &&
+        s4_q.hold.way == s3_q.op.way) begin
+      delete_holder_found = 1'b1;
+      delete_holder = s4_q.hold.tracker;
+    end
+  end
+
+  assign delete_held  = delete_hit && held[s3_q.op.way];
+  assign delete_sleep = delete_held && delete_holder_found;
+  assign delete_retry = delete_held && !delete_holder_found;
+
+  always_comb begin
+    outcome = hazard_outcome;
+    sleep = bound_sleep;
+    sleep_owner = hazard_owner;
+    if (hazard_outcome == kls_core_pkg::OutCommit && delete_sleep) begin
+      outcome = kls_core_pkg::OutSleep;
+      sleep = kls_core_pkg::SlpTracker;
+      sleep_owner = delete_holder;
+    end else if (hazard_outcome == kls_core_pkg::OutCommit &&
+                 (pool_retry || stash_retry || delete_retry)) begin
+      outcome = kls_core_pkg::OutRetry;
+    end
+  end
 
   logic commit;
   logic commit_lookup;
@@ -658,7 +698,7 @@ module kls_tag_decide #(
     s4_d.report.pass = s3_q.op.pass;
     s4_d.report.outcome = outcome;
     s4_d.report.sleep = sleep;
-    s4_d.report.sleep_tracker = hazard_owner;
+    s4_d.report.sleep_tracker = sleep_owner;
     s4_d.report.sleep_pending = pending_idx;
     s4_d.report.way = hit ? hit_way : evict_way;
     s4_d.report.hit = lookup && hit;

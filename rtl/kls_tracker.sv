@@ -35,6 +35,7 @@ module kls_tracker #(
     output logic                                     holder_valid_o,
     output logic [kls_pkg::line_addr_width(Cfg)-1:0] holder_addr_o,
     output logic [     kls_pkg::part_width(Cfg)-1:0] holder_part_o,
+    output logic [                 Cfg.trackers-1:0] holders_o,
 
     // Read whose corrected line is not yet written back
     input logic                                   retire_hold_valid_i,
@@ -545,6 +546,7 @@ module kls_tracker #(
   end
 
   assign holder_valid_o = holder_match != '0;
+  assign holders_o = holder_match;
 
   assign compack_expected_o = active & compack_vector(trk_q);
 
