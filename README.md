@@ -90,7 +90,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 
 - The directed cases of `top_io_smoke` drive the I/O pins with their own sender and replace the reference model's calls with a recorder, so they check only against values they wrote.
 - `top_isolation` misses the latency target after two attempts (design review row 12). The better attempt moved the first pass of an I/O request among the tracker passes. Beside the streaming partitions the wait from acceptance to admission rises from 2.0 to 9.0 cycles a read, and admission to the first pipeline pass from 3.5 to 4.1. The replaying partition keeps four reads in flight in each slice, but `PART_TRACKERS.RESERVED` is 2 at reset, and the other partitions hold every shared tracker, as the tracker rules allow. Its third and fourth reads therefore wait for one of its own trackers to retire or for a freed shared tracker that it wins in the round robin. The specification does not say whether the shared trackers are offered under the same threshold as the shared buffer entries, which would change this figure. The test was not rerun with a larger tracker reserve for the replaying partition.
-- A stash whose set count S2 takes while a stash fill of the same set leaves its tracker can count that line twice for one cycle, so the stash goes to memory although the set had room. A pass whose set the pass ahead wrote is retried.
 - The I/O response unit sends one message at a time and picks the lowest-numbered tracker of a kind, so under a steady flood of I/O reads a high-numbered tracker can wait long for its beats.
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
 - The full build misses 320 MHz before placement by 111 ps at the slow corner (`make synth` on the tree with the I/O path, line deletion and the precomputed ingress ready bits, 5.70 M cells, total negative slack −2.8 ns). The five worst paths run from the S4 record of the tag pipeline into the `full_q` flags of `kls_wb_bound`, the bound on no-allocate writeback entries, through its adder chain. The tracker pass picker and the ingress ready bits, the worst paths of earlier runs, are no longer among them: a one-hot oldest pick gave −142 ps and a later tree −274 ps (worst paths in the ingress ready bits), before the ready bits were precomputed for every arrival outcome. Only the five worst paths are reported, so the slack of the next group is not known.
