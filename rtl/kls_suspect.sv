@@ -159,19 +159,19 @@ module kls_suspect #(
     for (int port = 0; port < Ports; port++) begin
       logic   [Entries-1:0] hit;
       logic                 found;
-      logic                 placed;
+      logic                 any_free;
       index_t               free_index;
       for (int entry = 0; entry < Entries; entry++) begin
         hit[entry] = valid_d[entry] && set_d[entry] == err_set_i[port] &&
             way_d[entry] == err_way_i[port];
       end
       found = hit != '0;
-      placed = 1'b0;
+      any_free = 1'b0;
       free_index = '0;
       for (int entry = Entries - 1; entry >= 0; entry--) begin
         if (!valid_d[entry]) begin
           free_index = index_t'(entry);
-          placed = 1'b1;
+          any_free   = 1'b1;
         end
       end
       if (err_valid_i[port] && found && !(|(hit & requested_d))) begin
@@ -181,7 +181,7 @@ module kls_suspect #(
             requested_d[entry] = count_d[entry] == DeleteCount;
           end
         end
-      end else if (err_valid_i[port] && !found && placed) begin
+      end else if (err_valid_i[port] && !found && any_free) begin
         valid_d[free_index]     = 1'b1;
         requested_d[free_index] = 1'b0;
         set_d[free_index]       = err_set_i[port];
