@@ -95,6 +95,9 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full build misses 320 MHz before placement by 111 ps at the slow corner (`make synth` on the tree with the I/O path, line deletion and the precomputed ingress ready bits, 5.70 M cells, total negative slack −2.8 ns). The five worst paths run from the S4 record of the tag pipeline into the `full_q` flags of `kls_wb_bound`, the bound on no-allocate writeback entries, through its adder chain. The tracker pass picker and the ingress ready bits, the worst paths of earlier runs, are no longer among them: a one-hot oldest pick gave −142 ps and a later tree −274 ps (worst paths in the ingress ready bits), before the ready bits were precomputed for every arrival outcome. Only the five worst paths are reported, so the slack of the next group is not known.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
+- The reference model feeds its suspect table from the event port, so it does not count a corrected report that the full error queue drops, which the slice's table now counts. A test that floods the queue while corrected errors arrive would see a suspect deletion that the model does not expect. No top-level test floods the queue during corrected errors yet.
+- A deletion lookup that finds its way held now sleeps until the holder retires. Only the functional deletion tests (`top_delete_*`) cover it, and no test counts the pipeline passes of a waiting deletion.
+- The suspect table takes up to three reports a cycle in one chain of updates, which has not been through synthesis since, so its slack at 320 MHz is not known.
 - `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported, and only the first report that the suspect table drops in a cycle is logged, although each is counted.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
