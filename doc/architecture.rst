@@ -220,14 +220,14 @@ A corrected tag entry, map row or pool vector is written back by the pass that r
 
 An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer, which zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. The occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 
-Nine sources report errors: the tag and data checks of the pipeline, the write-data and ack checks of the trackers, the directory, the memory port, the ingress, the sharer pool and the maintenance sequencer, which reports the deletions of the suspect table. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle each held report is written at the write pointer plus the number of held reports of lower sources, when that is below the free slots. The head leaves in every cycle, so its slot counts as free. The slot logic is therefore a prefix count of nine bits, a four-bit add and a nine-way select per slot, all from flops, so the path stays short against the 320 MHz cycle. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Note that the lower sources take the free slots first, so while the queue is full a unit that reports in every cycle (such as write data for no pull) keeps the reports of the higher sources out. They are counted as dropped. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes the first eight and drops the suspect deletion report.
+Ten sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool and the maintenance sequencer, which reports the deletions of the suspect table. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops two.
 
 The ingress slot of the queue also carries ``ErrSuspectFull``. Ingress errors are rare, so a suspect report waits in a register while the ingress reports in the same cycle. ``ErrSuspectDelete`` has a slot of its own, the last one. Each queued deletion request of ``kls_maint`` carries its source, and a deletion from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
 
 Suspect table
 -------------
 
-The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It holds 16 flip-flop entries per slice. The slice feeds it from the output of the error queue, so it sees each corrected tag, data or pool error (codes 1, 3 and 5) with its set and way, at most one per cycle. A report that the error queue dropped does not reach the table. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``, and the slice logs ``ErrSuspectFull`` with the dropped report's set and way. Deletion requests go to the maintenance sequencer, which takes them when its queue of internal requests has room. A read port returns any entry to ``SLICE_SUSPECT``, addressed by bits 5:2 of the APB address, and the count goes to ``SLICE_SUSPECT_OVERFLOW``.
+The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It holds 16 flip-flop entries per slice. The slice feeds it ahead of the error queue, from the corrected tag, data and pool reports (codes 1, 3 and 5) with their set and way, so a report that the full queue drops is still counted. The three reports are registered first, as the queue registers them, and the table takes up to three in one cycle on its ports, in the queue's order. Each port sees the entries that the ports before it counted or allocated, so three reports of one cycle on one way request its deletion. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``, and the slice logs ``ErrSuspectFull`` with the set and way of the first report dropped in that cycle (``overflow_set_o``, ``overflow_way_o``). Deletion requests go to the maintenance sequencer, which takes them when its queue of internal requests has room. A read port returns any entry to ``SLICE_SUSPECT``, addressed by bits 5:2 of the APB address, and the count goes to ``SLICE_SUSPECT_OVERFLOW``.
 
 Expiry needs no divider. A free-running 21-bit cycle counter gives the time in ticks of 2^16 cycles (its upper five bits), and each entry keeps the tick of its first report. The entry expires when the current tick is more than 16 ticks past its own, unless its deletion waits. A report therefore counts when it comes at most W cycles after the first report on its entry, where W lies between 2^20 and 2^20 + 2^16 - 1 cycles, depending on where in its tick the first report fell. The unit testbench (``front_suspect`` in ``make test``) checks both ends of that range.
 
@@ -236,14 +236,14 @@ Maintenance tracker and line deletion
 
 The last tracker of each slice (47) is never given to the ingress. ``kls_maint`` uses it to delete lines and to evict lines in the background, one operation at a time. It takes register commands from the queue in ``kls_delete`` first, then deletions from its own four-entry queue (uncorrectable tag entries and the suspect table), then background evictions. A command runs only after the initialization sweep. A command whose way lies past the build's ways is answered with ``NOT_SERVED``.
 
-Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in the low bits of its transaction id. At S3 a delete sets the way's map bit and a restore clears it. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
+Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in a field of its own (``maint_op``) of the pass record. At S3 a delete sets the way's map bit and a restore clears it. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
 
 A deletion then goes on as follows.
 
-#. An invalid or uncorrectable entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted.
+#. An invalid or uncorrectable entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. An invalid entry whose way is already deleted, in a good map row, is left as it is. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``.
 #. A valid line is handed to the maintenance tracker as a ``ReqDelete`` of its address. It links behind the trackers of the same line, so it waits until every earlier request to the line has retired, and later requests wait behind it.
 #. A way that a tracker holds, such as a fill in progress, is handed over in the same way, with the line of the holder (the line that the way will hold) and its partition. ``kls_maint`` finds the holder through a compare of every tracker's set and held way, which it reads in the cycle of the S4 result. The deletion thus links behind the holder, the fill completes before its line is flushed, and a request to that line admitted after the deletion waits for it and then misses. When the holder has retired by S4, the deletion starts again with a map pass.
-#. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup is retried.
+#. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup sleeps until that tracker retires, as a lookup whose line is another miss's victim does, so it takes no pipeline slot while it waits. The holder is the tracker whose set and held way match the maintenance command's in the cycle of S3, or the pass in S4. A holder that retired between S1 and S3 leaves no tracker to wait for, and the lookup is then retried once.
 #. Its fill pass writes the entry invalid, releases the line's occupancy and pool entry and reports EvDeleted. The tracker retires once its writeback entry is committed, and the command is answered with ``DONE``.
 #. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is.
 

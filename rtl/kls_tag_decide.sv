@@ -23,6 +23,7 @@ module kls_tag_decide #(
 
     // Changes since S2
     input logic [         Cfg.trackers-1:0] retire_mask_i,
+    input logic [         Cfg.trackers-1:0] holders_i,
     input logic [   Cfg.pending_writes-1:0] pw_done_mask_i,
     input logic                             wb_freed_i,
     input logic [kls_pkg::BeatsPerLine-1:0] lb_pipe_poison_i,
@@ -90,19 +91,18 @@ module kls_tag_decide #(
   assign complete = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassComplete;
 
   // Maintenance passes: the map pass of a command, and the deletion of a line on its tracker
-  // A map pass carries its command in the low bits of the transaction id, which it has no use for.
   logic               maint;
   kls_pkg::maint_op_e maint_op;
   logic               delete_lookup;
   logic               delete_fill;
 
   assign maint = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassMaint;
-  assign maint_op = kls_pkg::maint_op_e'(s3_q.op.txn[1:0]);
+  assign maint_op = s3_q.op.maint_op;
   assign delete_lookup = lookup && s3_q.op.op == kls_pkg::ReqDelete;
   assign delete_fill = fill && s3_q.op.op == kls_pkg::ReqDelete;
 
   // Scrub pass: write back a corrected line and poison the beats that could not be corrected
-  // The beats ride in the low bits of the transaction id, as the map pass's command does.
+  // The beats ride in the low bits of the transaction id.
   logic    scrub;
   poison_t scrub_poison;
 
@@ -345,8 +345,10 @@ module kls_tag_decide #(
   kls_core_pkg::outcome_e hazard_outcome;
   kls_core_pkg::outcome_e outcome;
   kls_core_pkg::sleep_e   sleep;
+  kls_core_pkg::sleep_e   bound_sleep;
   kls_core_pkg::sleep_e   hazard_sleep;
   trk_t                   hazard_owner;
+  trk_t                   sleep_owner;
   pw_idx_t                pending_idx;
   logic                   bound_hit;
 
@@ -354,7 +356,7 @@ module kls_tag_decide #(
   // It sleeps as if no entry were free, but on the partition's own wake-up, so that it does not
   // take the wake-ups of the shared entries from other partitions.
   assign bound_hit = bound_full_i[s3_q.op.part] && unique_op;
-  assign sleep = (hazard_sleep == kls_core_pkg::SlpWbOther && bound_hit) ?
+  assign bound_sleep = (hazard_sleep == kls_core_pkg::SlpWbOther && bound_hit) ?
       kls_core_pkg::SlpWbBound : hazard_sleep;
 
   kls_tag_hazard #(
@@ -397,13 +399,50 @@ module kls_tag_decide #(
 
   assign pool_retry = (pool_used && !s3_q.pool_known) ||
       (snoop_busy_i && (((lookup || complete) && snoop) || (victim_snoop && !victim_pool)));
-  // Retry a deletion while another tracker still holds its way
+  // Sleep a deletion on the tracker that holds its way
+  // The holders come from the trackers' compare with the maintenance command's set and way, which
+  // are the deletion's own, and from the pass in S4. A holder that retired since S1 leaves the way
+  // held in the S1 compare only, so the deletion then looks again at once.
+  logic delete_held;
+  logic delete_holder_found;
+  trk_t delete_holder;
+  logic delete_sleep;
   logic delete_retry;
 
-  assign delete_retry = delete_hit && held[s3_q.op.way];
-  assign outcome = (hazard_outcome == kls_core_pkg::OutCommit &&
-                    (pool_retry || stash_retry || delete_retry)) ?
-      kls_core_pkg::OutRetry : hazard_outcome;
+  always_comb begin
+    trk_vec_t holders;
+    holders = holders_i & ~retire_mask_i & ~(trk_vec_t'(1) << s3_q.op.tracker);
+    delete_holder_found = holders != '0;
+    delete_holder = '0;
+    for (int unsigned index = 0; index < Cfg.trackers; index++) begin
+      if (holders[index]) begin
+        delete_holder = trk_t'(index);
+      end
+    end
+    if (s4_q.hold.valid && s4_q.hold.hold && s3_q.same_set_ahead &&
+        s4_q.hold.way == s3_q.op.way) begin
+      delete_holder_found = 1'b1;
+      delete_holder = s4_q.hold.tracker;
+    end
+  end
+
+  assign delete_held  = delete_hit && held[s3_q.op.way];
+  assign delete_sleep = delete_held && delete_holder_found;
+  assign delete_retry = delete_held && !delete_holder_found;
+
+  always_comb begin
+    outcome = hazard_outcome;
+    sleep = bound_sleep;
+    sleep_owner = hazard_owner;
+    if (hazard_outcome == kls_core_pkg::OutCommit && delete_sleep) begin
+      outcome = kls_core_pkg::OutSleep;
+      sleep = kls_core_pkg::SlpTracker;
+      sleep_owner = delete_holder;
+    end else if (hazard_outcome == kls_core_pkg::OutCommit &&
+                 (pool_retry || stash_retry || delete_retry)) begin
+      outcome = kls_core_pkg::OutRetry;
+    end
+  end
 
   logic commit;
   logic commit_lookup;
@@ -542,9 +581,13 @@ module kls_tag_decide #(
     s4_d.evict_ways = stale;
 
     // Set or clear the map bit, rewriting a row that cannot be corrected
+    // A deletion of an entry that is already deleted writes nothing and reports nothing.
     s4_d.maint = maint;
     s4_d.maint_held = held[s3_q.op.way];
-    if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore}) begin
+    s4_d.maint_deleted = maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] &&
+        !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal;
+    if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
+        !s4_d.maint_deleted) begin
       if (maint_op == kls_pkg::MaintDelete) begin
         s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) | way_bit;
       end else begin
@@ -552,11 +595,13 @@ module kls_tag_decide #(
       end
       s4_d.row.map_fatal = 1'b0;
     end
-    s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore};
+    s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
+        !s4_d.maint_deleted;
 
     // Delete an invalid or uncorrectable entry at once, unless a fill already holds its way
     // Zeroing the entry ends the repeated ErrTagFatal reports of its set.
-    if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid) begin
+    if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid &&
+        !s4_d.maint_deleted) begin
       s4_d.row.tags[entry_way]  = '0;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
@@ -653,7 +698,7 @@ module kls_tag_decide #(
     s4_d.report.pass = s3_q.op.pass;
     s4_d.report.outcome = outcome;
     s4_d.report.sleep = sleep;
-    s4_d.report.sleep_tracker = hazard_owner;
+    s4_d.report.sleep_tracker = sleep_owner;
     s4_d.report.sleep_pending = pending_idx;
     s4_d.report.way = hit ? hit_way : evict_way;
     s4_d.report.hit = lookup && hit;

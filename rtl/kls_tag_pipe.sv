@@ -54,6 +54,7 @@ module kls_tag_pipe #(
     output logic [      kls_pkg::set_width(Cfg)-1:0] trk_cmp_set_o,
     input  logic [                 Cfg.trackers-1:0] trk_cmp_victim_i,
     input  logic [                     Cfg.ways-1:0] trk_cmp_held_i,
+    input  logic [                 Cfg.trackers-1:0] trk_holders_i,
     output logic [     kls_pkg::part_width(Cfg)-1:0] trk_cmp_part_o,
     input  logic [                     Cfg.ways-1:0] trk_cmp_stash_i,
     input  logic                                     retire_valid_i,
@@ -658,6 +659,7 @@ module kls_tag_pipe #(
       .s4_i            (s4_q),
       .s4_o            (s4_d),
       .retire_mask_i   (retire_mask),
+      .holders_i       (trk_holders_i),
       .pw_done_mask_i  (pw_done_mask),
       .wb_freed_i      (wb_freed_i),
       .lb_pipe_poison_i(lb_pipe_poison_i),
@@ -732,7 +734,7 @@ module kls_tag_pipe #(
   assign maint_map_o = s4_q.row.deleted;
   assign maint_map_fatal_o = s4_q.row.map_fatal;
   assign maint_held_o = s4_q.maint_held;
-  assign maint_deleted_o = s4_q.event_deleted;
+  assign maint_deleted_o = s4_q.event_deleted || s4_q.maint_deleted;
 
   assign evict_valid_o = s4_q.valid && s4_q.evict;
   assign evict_set_o = s4_q.set;
