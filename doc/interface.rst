@@ -230,6 +230,20 @@ rsp                2                   0 IoRspPull, 1 IoRspComp, 2 IoRspData
 
 An IoWrite is answered with IoRspPull. The sender then sends the four beats of the line in the order 0 to 3 with the pulled tracker id, and the beats of different writes may interleave. The slice counts the beats of each write and decides the write at the fourth. A beat whose ``beat`` field or ``last`` bit does not match its position in that count is written at its position with its poison bit set, and logged as ``ErrBadWriteData``. The slice answers IoRspComp when the write has taken effect, that is when the line is in place in the slice or queued for memory (see I/O requests and stashing). An IoRead is answered with four IoRspData beats, 0 to 3, on consecutive transfers of the response channel. I/O requests send no CompAck. I/O write data for a tracker that has no I/O write waiting for data is dropped and logged as ``ErrBadWriteData``.
 
+The slice sends its I/O messages back to back. When the channel is idle and a message falls due, ``io_rsp_valid_o`` rises in the next cycle. When a message is due in the cycle of the last transfer of the message before it, that next message is offered in the following cycle, so while ``io_rsp_ready_i`` is high there is no idle cycle between messages. A stream of IoReads can therefore fill every cycle of the channel, one line per four cycles.
+
+Messages of different trackers go out in rotating order of tracker id. After a message of tracker *t*, the next message comes from the first tracker after *t*, counting upwards and wrapping from 47 to 0, that has a message due. A message falls due at these points:
+
+==============  ===============================================================================
+Message         Due
+==============  ===============================================================================
+IoRspPull       when the IoWrite is admitted
+IoRspComp       when the write has taken effect
+IoRspData       when the tracker holds the whole line, after any memory read, array read or snoop
+==============  ===============================================================================
+
+Once a message is due, every other tracker sends at most one message ahead of it, so at most 47 messages of other trackers go first. While the channel is ready in every cycle, the first transfer of a message therefore comes at most 188 cycles after the cycle in which it fell due, and the last beat of a line three cycles later. The order of the messages of different trackers is otherwise free.
+
 Memory port
 ~~~~~~~~~~~
 
