@@ -10,7 +10,7 @@ VERILATOR_JOBS ?= 2
 LIB_ONLY ?=
 
 LIB_FILELIST := rtl/lib/kls_lib.f
-ELAB_LIB_TOPS := kls_secded_enc kls_secded_dec kls_ram_1rw kls_ram_1r1w kls_fifo kls_rst_sync
+ELAB_LIB_TOPS := kls_secded_enc kls_secded_dec kls_ram_1rw kls_ram_1r1w kls_fifo kls_rst_sync kls_first_set
 MACRO_MODELS_F := rtl/lib/macros/kls_macros.f
 MACRO_MODELS := $(shell grep -v '^\s*\(#\|//\|$$\)' $(MACRO_MODELS_F))
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt

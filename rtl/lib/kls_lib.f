@@ -5,3 +5,4 @@ rtl/lib/kls_ram_1rw.sv
 rtl/lib/kls_ram_1r1w.sv
 rtl/lib/kls_fifo.sv
 rtl/lib/kls_rst_sync.sv
+rtl/lib/kls_first_set.sv
