@@ -33,88 +33,96 @@ module kls_io_rsp #(
 
   localparam int unsigned Trackers = Cfg.trackers;
 
-  function automatic logic [TrackerWidth:0] first_set(trk_vec_t vector);
-    logic [TrackerWidth:0] result;
-    result = '0;
-    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
-      if (vector[index]) begin
-        result = {1'b1, trk_t'(index)};
-      end
-    end
-    return result;
-  endfunction
-
   // Message in flight
-  logic                              busy_q;
-  kls_pkg::io_rsp_e                  kind_q;
-  trk_t                              trk_q;
-  txn_t                              txn_q;
-  logic             [           1:0] beat_q;
-  logic                              turn_q;
-
-  // Pick the next message
-  // Line beats go first, and pulls and completions take turns, so no kind waits forever.
-  logic             [TrackerWidth:0] send_pick;
-  logic             [TrackerWidth:0] comp_pick;
-  logic             [TrackerWidth:0] pull_pick;
-  logic                              pick_valid;
-  kls_pkg::io_rsp_e                  pick_kind;
-  trk_t                              pick_trk;
-
-  assign send_pick = first_set(send_open_i);
-  assign comp_pick = first_set(comp_open_i);
-  assign pull_pick = first_set(pull_open_i);
-
-  always_comb begin
-    pick_valid = 1'b1;
-    pick_kind  = kls_pkg::IoRspData;
-    pick_trk   = send_pick[TrackerWidth-1:0];
-    if (send_pick[TrackerWidth] && !turn_q) begin
-      pick_kind = kls_pkg::IoRspData;
-      pick_trk  = send_pick[TrackerWidth-1:0];
-    end else if (comp_pick[TrackerWidth] && (!pull_pick[TrackerWidth] || turn_q)) begin
-      pick_kind = kls_pkg::IoRspComp;
-      pick_trk  = comp_pick[TrackerWidth-1:0];
-    end else if (pull_pick[TrackerWidth]) begin
-      pick_kind = kls_pkg::IoRspPull;
-      pick_trk  = pull_pick[TrackerWidth-1:0];
-    end else if (send_pick[TrackerWidth]) begin
-      pick_kind = kls_pkg::IoRspData;
-      pick_trk  = send_pick[TrackerWidth-1:0];
-    end else begin
-      pick_valid = 1'b0;
-    end
-  end
+  logic                   busy_q;
+  kls_pkg::io_rsp_e       kind_q;
+  trk_t                   trk_q;
+  txn_t                   txn_q;
+  logic             [1:0] beat_q;
+  trk_vec_t               after_q;
 
   // Send the message, four beats for a line
-  logic transfer;
-  logic last;
+  logic                   transfer;
+  logic                   last;
+  logic                   load;
 
   assign transfer = busy_q && io_rsp_ready_i;
   assign last = kind_q != kls_pkg::IoRspData || beat_q == 2'd3;
+  assign load = !busy_q || (transfer && last);
 
+  // Pick the next tracker in rotating order
+  // The tracker of the message in flight still offers it in its last cycle, so it is left out.
+  trk_vec_t open;
+  trk_vec_t candidates;
+  logic     later_found;
+  trk_vec_t later_onehot;
+  trk_t     later_trk;
+  logic     any_found;
+  trk_vec_t any_onehot;
+  trk_t     any_trk;
+  logic     pick_valid;
+  trk_vec_t pick_onehot;
+  trk_t     pick_trk;
+
+  assign open = pull_open_i | comp_open_i | send_open_i;
+  assign candidates = busy_q ? (open & ~(trk_vec_t'(1) << trk_q)) : open;
+
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_later (
+      .vector_i(candidates & after_q),
+      .found_o (later_found),
+      .onehot_o(later_onehot),
+      .index_o (later_trk)
+  );
+
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_any (
+      .vector_i(candidates),
+      .found_o (any_found),
+      .onehot_o(any_onehot),
+      .index_o (any_trk)
+  );
+
+  assign pick_valid  = any_found;
+  assign pick_onehot = later_found ? later_onehot : any_onehot;
+  assign pick_trk    = later_found ? later_trk : any_trk;
+
+  // Take the kind from the picked tracker
+  // A tracker offers one message at a time, and the order below only settles an overlap.
+  kls_pkg::io_rsp_e pick_kind;
+
+  always_comb begin
+    if ((pull_open_i & pick_onehot) != '0) begin
+      pick_kind = kls_pkg::IoRspPull;
+    end else if ((comp_open_i & pick_onehot) != '0) begin
+      pick_kind = kls_pkg::IoRspComp;
+    end else begin
+      pick_kind = kls_pkg::IoRspData;
+    end
+  end
+
+  // Load the next message with the last transfer of the one before
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
-      kind_q <= kls_pkg::IoRspPull;
-      trk_q  <= '0;
-      txn_q  <= '0;
-      beat_q <= '0;
-      turn_q <= 1'b0;
-    end else if (!busy_q) begin
+      busy_q  <= 1'b0;
+      kind_q  <= kls_pkg::IoRspPull;
+      trk_q   <= '0;
+      txn_q   <= '0;
+      beat_q  <= '0;
+      after_q <= '0;
+    end else if (load) begin
+      busy_q <= pick_valid;
       if (pick_valid) begin
-        busy_q <= 1'b1;
-        kind_q <= pick_kind;
-        trk_q  <= pick_trk;
-        txn_q  <= txn_i[pick_trk];
-        beat_q <= '0;
-        turn_q <= !turn_q;
+        kind_q  <= pick_kind;
+        trk_q   <= pick_trk;
+        txn_q   <= txn_i[pick_trk];
+        beat_q  <= '0;
+        after_q <= ~((pick_onehot << 1) - trk_vec_t'(1));
       end
     end else if (transfer) begin
       beat_q <= beat_q + 2'd1;
-      if (last) begin
-        busy_q <= 1'b0;
-      end
     end
   end
 
@@ -159,6 +167,24 @@ module kls_io_rsp #(
       busy_q |-> (kind_q == kls_pkg::IoRspData ? send_open_i[trk_q] :
                   kind_q == kls_pkg::IoRspComp ? comp_open_i[trk_q] : pull_open_i[trk_q]))
   else $error("kls_io_rsp: tracker %0d withdrew its message", trk_q);
+
+  logic stall;
+  assign stall = busy_q && !io_rsp_ready_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stall |=> busy_q)
+  else $error("kls_io_rsp: valid withdrawn before its transfer");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stall |=> $stable(io_rsp_o))
+  else $error("kls_io_rsp: message changed before its transfer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load && candidates != '0 |=> busy_q)
+  else $error("kls_io_rsp: idle cycle while a message waits");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pick_onehot))
+  else $error("kls_io_rsp: pick is not one-hot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_valid |-> (open & pick_onehot) != '0)
+  else $error("kls_io_rsp: pick of a tracker without a message");
+
 `endif
 
 endmodule
