@@ -202,17 +202,6 @@ module kls_tracker #(
   assign admit  = admit_i;
   assign report = report_t'(report_i);
 
-  function automatic logic [kls_pkg::tracker_width(Cfg):0] first_set(trk_vec_t vector);
-    logic [kls_pkg::tracker_width(Cfg):0] result;
-    result = '0;
-    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
-      if (vector[index]) begin
-        result = {1'b1, trk_t'(index)};
-      end
-    end
-    return result;
-  endfunction
-
   // State vectors
   trk_vec_t active;
   trk_vec_t ready_new;
@@ -290,8 +279,20 @@ module kls_tracker #(
     end
   end
 
+  logic                                 link_found;
+  trk_t                                 link_index;
   logic [kls_pkg::tracker_width(Cfg):0] link_pick;
-  assign link_pick = first_set(link_match);
+
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_link_pick (
+      .vector_i(link_match),
+      .found_o (link_found),
+      .onehot_o(),
+      .index_o (link_index)
+  );
+
+  assign link_pick = {link_found, link_index};
 
   // Order trackers by admission, pick the oldest of each set and the next pass
   localparam int unsigned Picks = 6;

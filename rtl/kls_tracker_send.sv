@@ -56,27 +56,27 @@ module kls_tracker_send #(
 
   localparam int unsigned Trackers = Cfg.trackers;
 
-  function automatic logic [TrackerWidth:0] first_set(trk_vec_t vector);
-    logic [TrackerWidth:0] result;
-    result = '0;
-    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
-      if (vector[index]) begin
-        result = {1'b1, trk_t'(index)};
-      end
-    end
-    return result;
-  endfunction
-
   // Send pulls for WriteBack data
-  logic                  pull_valid_q;
-  trk_t                  pull_trk_q;
-  logic                  pull_load;
-  logic [TrackerWidth:0] pull_pick;
+  logic                      pull_valid_q;
+  trk_t                      pull_trk_q;
+  logic                      pull_load;
+  logic                      pull_found;
+  trk_vec_t                  pull_onehot;
+  trk_t                      pull_index;
+  logic     [TrackerWidth:0] pull_pick;
 
-  assign pull_load = !pull_valid_q || pull_ready_i;
-  assign pull_pick = first_set(pull_open_i);
-  assign pull_mask_o = (pull_load && pull_pick[TrackerWidth]) ?
-      (trk_vec_t'(1) << pull_pick[TrackerWidth-1:0]) : '0;
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_pull_pick (
+      .vector_i(pull_open_i),
+      .found_o (pull_found),
+      .onehot_o(pull_onehot),
+      .index_o (pull_index)
+  );
+
+  assign pull_load   = !pull_valid_q || pull_ready_i;
+  assign pull_pick   = {pull_found, pull_index};
+  assign pull_mask_o = pull_load ? pull_onehot : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -94,15 +94,26 @@ module kls_tracker_send #(
   assign pull_txn_o   = txn_i[pull_trk_q];
 
   // Send miss lines from the line buffer
-  logic                  miss_valid_q;
-  trk_t                  miss_trk_q;
-  logic                  miss_load;
-  logic [TrackerWidth:0] miss_pick;
+  logic                      miss_valid_q;
+  trk_t                      miss_trk_q;
+  logic                      miss_load;
+  logic                      miss_found;
+  trk_vec_t                  miss_onehot;
+  trk_t                      miss_index;
+  logic     [TrackerWidth:0] miss_pick;
 
-  assign miss_load = !miss_valid_q || miss_ready_i;
-  assign miss_pick = first_set(miss_open_i);
-  assign miss_mask_o = (miss_load && miss_pick[TrackerWidth]) ?
-      (trk_vec_t'(1) << miss_pick[TrackerWidth-1:0]) : '0;
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_miss_pick (
+      .vector_i(miss_open_i),
+      .found_o (miss_found),
+      .onehot_o(miss_onehot),
+      .index_o (miss_index)
+  );
+
+  assign miss_load   = !miss_valid_q || miss_ready_i;
+  assign miss_pick   = {miss_found, miss_index};
+  assign miss_mask_o = miss_load ? miss_onehot : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -21,3 +21,7 @@ lint_off -rule PINCONNECTEMPTY -file "*" -match "*full_o*"
 lint_off -rule PINCONNECTEMPTY -file "*" -match "*empty_o*"
 lint_off -rule PINCONNECTEMPTY -file "*" -match "*count_o*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/kls_slice.sv" -match "*error_row_o*"
+
+// The tracker links a new request by the index of the tail it finds, so the one-hot output of that
+// priority encoder is left open.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/kls_tracker.sv" -match "*onehot_o*"
