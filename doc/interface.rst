@@ -242,7 +242,7 @@ IoRspComp       when the write has taken effect
 IoRspData       when the tracker holds the whole line, after any memory read, array read or snoop
 ==============  ===============================================================================
 
-Once a message is due, every other tracker sends at most one message ahead of it, so at most 47 messages of other trackers go first. While the channel is ready in every cycle, the first transfer of a message therefore comes at most 188 cycles after the cycle in which it fell due, and the last beat of a line three cycles later. The order of the messages of different trackers is otherwise free.
+Once a message is due, every other tracker sends at most one message ahead of it, so at most 47 messages of other trackers go first. While the channel is ready in every cycle, the first transfer of a message therefore comes at most 189 cycles after the cycle in which it fell due (one cycle to offer the first message and four for each of 47 lines), and the last beat of a line three cycles later. The order of the messages of different trackers is otherwise free.
 
 Memory port
 ~~~~~~~~~~~
