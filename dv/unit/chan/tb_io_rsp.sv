@@ -70,6 +70,22 @@ module tb_io_rsp;
   trk_t             released_trk;
   kls_pkg::io_rsp_e released_kind;
 
+  // Rotation model: the tracker of the last message and the offers seen at the last load
+  int               last_picked;
+  bit               pick_due;
+  trk_vec_t         pick_candidates;
+
+  // Wait of each offer: cycle it fell due and the trackers that started a message since
+  // Allow one cycle to offer from an idle channel and a line for every other tracker
+  localparam int unsigned WaitBound = 1 + 4 * (Trackers - 1);
+
+  bit       waiting      [Trackers];
+  int       due_cycle    [Trackers];
+  trk_vec_t ahead        [Trackers];
+  int       longest_wait;
+  int       most_ahead;
+  int       data_beats;
+
   // The tracker drops its offer at the edge of the last transfer
   task automatic next_cycle();
     @(negedge clk);
@@ -99,15 +115,98 @@ module tb_io_rsp;
     beat = 0;
     messages = 0;
     idle_waits = 0;
+    last_picked = -1;
+    pick_due = 1'b0;
+    longest_wait = 0;
+    most_ahead = 0;
+    data_beats = 0;
+    for (int index = 0; index < int'(Trackers); index++) begin
+      waiting[index] = 1'b0;
+    end
     @(negedge clk);
+  endtask
+
+  // Give the first candidate after the last picked tracker, wrapping at the top
+  function automatic int rotation_pick(trk_vec_t candidates);
+    for (int step = 1; step <= int'(Trackers); step++) begin
+      int index;
+      index = (last_picked + step) % int'(Trackers);
+      if (candidates[index]) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Note the offers that fell due this cycle
+  task automatic note_offers();
+    trk_vec_t offers;
+    offers = pull_open | comp_open | send_open;
+    for (int index = 0; index < int'(Trackers); index++) begin
+      if (offers[index] && !waiting[index] && !(busy && int'(held.tracker) == index)) begin
+        waiting[index] = 1'b1;
+        due_cycle[index] = int'(cycle);
+        ahead[index] = '0;
+      end
+      if (waiting[index] && rsp_ready_steady) begin
+        check(int'(cycle) - due_cycle[index] <= int'(WaitBound), $sformatf(
+              "tracker %0d still waits after %0d cycles", index, WaitBound));
+      end
+    end
+  endtask
+
+  // Check the pick, the rotation and the wait of a message that starts
+  task automatic check_start(trk_t trk);
+    int expected;
+    int count;
+    if (pick_due) begin
+      expected = rotation_pick(pick_candidates);
+      if (last_picked < 0) begin
+        check(pick_candidates[trk], $sformatf("first pick %0d was not offered", trk));
+      end else begin
+        check(int'(trk) == expected, $sformatf(
+              "tracker %0d picked after %0d, rotation gives %0d", trk, last_picked, expected));
+      end
+    end else begin
+      check(1'b0, $sformatf("tracker %0d started where no pick was due", trk));
+    end
+    last_picked = int'(trk);
+    for (int index = 0; index < int'(Trackers); index++) begin
+      if (waiting[index] && index != int'(trk)) begin
+        check(!ahead[index][trk], $sformatf(
+              "tracker %0d sent a second message while tracker %0d waited", trk, index));
+        ahead[index][trk] = 1'b1;
+      end
+    end
+    check(waiting[trk], $sformatf("tracker %0d started a message that was not due", trk));
+    if (waiting[trk]) begin
+      count = $countones(ahead[trk]);
+      most_ahead = (count > most_ahead) ? count : most_ahead;
+      if (rsp_ready_steady) begin
+        longest_wait = (int'(cycle) - due_cycle[trk] > longest_wait) ?
+            int'(cycle) - due_cycle[trk] : longest_wait;
+        check(int'(cycle) - due_cycle[trk] <= int'(WaitBound), $sformatf(
+              "tracker %0d waited %0d cycles, over the bound of %0d",
+              trk,
+              int'(cycle) - due_cycle[trk],
+              WaitBound
+              ));
+      end
+      waiting[trk] = 1'b0;
+    end
   endtask
 
   // Check one cycle, just before the edge
   task automatic check_cycle();
-    bit   transfer;
-    trk_t trk;
+    bit       transfer;
+    bit       finish;
+    trk_t     trk;
+    trk_vec_t offers;
     #1;
+    note_offers();
     transfer = rsp_valid && rsp_ready;
+    finish   = 1'b0;
+    offers   = pull_open | comp_open | send_open;
     check(pull_mask == '0 || (transfer && rsp.rsp == kls_pkg::IoRspPull),
           "pull mask without a pull");
     check(comp_mask == '0 || (transfer && rsp.rsp == kls_pkg::IoRspComp),
@@ -116,9 +215,12 @@ module tb_io_rsp;
           "line mask before the last beat");
     if (!rsp_valid) begin
       check(!busy, "valid withdrawn before its transfer");
-      if (pull_open != '0 || comp_open != '0 || send_open != '0) begin
+      check(!pick_due, "idle cycle while a message was due");
+      if (offers != '0) begin
         idle_waits++;
       end
+      pick_due = offers != '0;
+      pick_candidates = offers;
       return;
     end
     trk = rsp.tracker;
@@ -134,6 +236,7 @@ module tb_io_rsp;
             rsp.rsp == kls_pkg::IoRspComp ? comp_open[trk] : pull_open[trk],
           $sformatf("message %0d for tracker %0d that offers none", rsp.rsp, trk));
       check(rsp.rsp != kls_pkg::IoRspData || rsp.beat == 2'd0, "a line starts past beat 0");
+      check_start(trk);
       busy = 1'b1;
       held = rsp;
       beat = 0;
@@ -154,7 +257,9 @@ module tb_io_rsp;
     end
     if (transfer) begin
       last_transfer = int'(cycle);
+      data_beats += int'(rsp.rsp == kls_pkg::IoRspData);
       if (rsp.rsp != kls_pkg::IoRspData || rsp.beat == 2'd3) begin
+        finish = 1'b1;
         check((pull_mask | comp_mask | send_mask) == (Trackers'(1) << trk),
               "the last transfer did not release its tracker");
         busy = 1'b0;
@@ -166,6 +271,10 @@ module tb_io_rsp;
         beat++;
       end
     end
+
+    // Expect the next pick from every other tracker's offer
+    pick_due = finish && (offers & ~(Trackers'(1) << trk)) != '0;
+    pick_candidates = offers & ~(Trackers'(1) << trk);
   endtask
 
   task automatic run(int cycles, int offer_percent, int ready_percent);
@@ -187,6 +296,138 @@ module tb_io_rsp;
       check_cycle();
       next_cycle();
     end
+  endtask
+
+  // Offer a message of the given kind on every idle tracker
+  task automatic run_flood(int cycles, bit lines_only, int ready_percent);
+    for (int step = 0; step < cycles; step++) begin
+      for (int index = 0; index < int'(Trackers); index++) begin
+        if (!pull_open[index] && !comp_open[index] && !send_open[index]) begin
+          case (lines_only ? 2 : $urandom_range(
+              2
+          ))
+            0: pull_open[index] = 1'b1;
+            1: comp_open[index] = 1'b1;
+            default: send_open[index] = 1'b1;
+          endcase
+        end
+      end
+      rsp_ready = ($urandom_range(99) < ready_percent);
+      check_cycle();
+      next_cycle();
+    end
+  endtask
+
+  // Drain what is left with the channel ready
+  task automatic drain(int cycles);
+    rsp_ready = 1'b1;
+    for (int step = 0; step < cycles; step++) begin
+      check_cycle();
+      next_cycle();
+    end
+    check(pull_open == '0 && comp_open == '0 && send_open == '0,
+          "messages left unsent after the drain");
+  endtask
+
+  task automatic case_back_to_back();
+    int first_cycle;
+    begin_case("back_to_back");
+    reset_dut();
+    rsp_ready_steady = 1'b1;
+    rsp_ready = 1'b1;
+    send_open[4] = 1'b1;
+    send_open[30] = 1'b1;
+    pull_open[7] = 1'b1;
+    pull_open[12] = 1'b1;
+    comp_open[20] = 1'b1;
+    first_cycle = int'(cycle) + 1;
+    for (int step = 0; step < 16; step++) begin
+      check_cycle();
+      next_cycle();
+    end
+    $display("tb_io_rsp: %0d messages, last transfer %0d cycles after the first", messages,
+             last_transfer - first_cycle);
+    check(messages == 5 && last_transfer - first_cycle == 10, $sformatf(
+          "5 messages of 11 transfers took %0d cycles", last_transfer - first_cycle + 1));
+    end_case();
+  endtask
+
+  task automatic case_rotation_wrap();
+    begin_case("rotation_wrap");
+    reset_dut();
+    rsp_ready_steady = 1'b1;
+    rsp_ready = 1'b1;
+    pull_open[Trackers-1] = 1'b1;
+    comp_open[0] = 1'b1;
+    pull_open[1] = 1'b1;
+    for (int step = 0; step < 4; step++) begin
+      check_cycle();
+      next_cycle();
+    end
+
+    // Offer below and above the last picked tracker, so the pick must wrap
+    for (int round = 0; round < 200; round++) begin
+      int below;
+      int above;
+      if (last_picked > 0 && last_picked < int'(Trackers) - 1 && !busy) begin
+        below = $urandom_range(last_picked - 1);
+        above = $urandom_range(int'(Trackers) - 1, last_picked + 1);
+        pull_open[below] = 1'b1;
+        comp_open[above] = 1'b1;
+      end else begin
+        send_open[$urandom_range(Trackers-1)] = 1'b1;
+      end
+      rsp_ready = $urandom_range(3) != 0;
+      rsp_ready_steady = 1'b0;
+      check_cycle();
+      next_cycle();
+    end
+    drain(400);
+    end_case();
+  endtask
+
+  task automatic case_flood_lines();
+    int start_cycle;
+    int start_beats;
+    begin_case("flood_lines");
+    reset_dut();
+    rsp_ready_steady = 1'b1;
+    run_flood(100, 1'b1, 100);
+    start_cycle = int'(cycle);
+    start_beats = data_beats;
+    run_flood(4000, 1'b1, 100);
+    $display("tb_io_rsp: I/O read bandwidth %0d beats in %0d cycles, longest wait %0d cycles",
+             data_beats - start_beats, int'(cycle) - start_cycle, longest_wait);
+    check(data_beats - start_beats == int'(cycle) - start_cycle,
+          "lines of a flood not sent back to back");
+    check(longest_wait == int'(WaitBound), $sformatf(
+          "longest wait %0d cycles where a full flood of lines gives %0d", longest_wait, WaitBound
+          ));
+    drain(300);
+    end_case();
+  endtask
+
+  task automatic case_flood_mixed();
+    begin_case("flood_mixed");
+    reset_dut();
+    rsp_ready_steady = 1'b1;
+    run_flood(RandomCycles, 1'b0, 100);
+    $display("tb_io_rsp: %0d messages, longest wait %0d cycles (bound %0d), at most %0d ahead",
+             messages, longest_wait, WaitBound, most_ahead);
+    drain(300);
+    end_case();
+  endtask
+
+  task automatic case_flood_backpressure();
+    begin_case("flood_backpressure");
+    reset_dut();
+    rsp_ready_steady = 1'b0;
+    run_flood(RandomCycles, 1'b0, 50);
+    $display("tb_io_rsp: %0d messages, at most %0d messages of other trackers ahead", messages,
+             most_ahead);
+    check(most_ahead <= int'(Trackers) - 1, "more messages ahead than other trackers");
+    drain(600);
+    end_case();
   endtask
 
   task automatic case_one_line();
@@ -219,6 +460,11 @@ module tb_io_rsp;
   initial begin
     case_one_line();
     case_random_backpressure();
+    case_back_to_back();
+    case_rotation_wrap();
+    case_flood_lines();
+    case_flood_mixed();
+    case_flood_backpressure();
     `KLS_UNIT_VERDICT("tb_io_rsp")
   end
 
