@@ -569,7 +569,11 @@ async def flood_from_every_source(dut):
     accept_arrivals(env, before_expected, before_seen)
     seen_full = model(env).seen_errors[Err.SUSPECT_FULL]
     table = model(env).maint.slices[slice_index].suspect
-    env.log.info("ErrSuspectFull: %d arrived, %d overflows predicted", seen_full, table.overflow)
+    overflow = await env.regs.read(env.regs.addr("KLS_SLICE_SUSPECT_OVERFLOW", slice_index))
+    env.log.info("ErrSuspectFull: %d arrived, %d overflows predicted, SLICE_SUSPECT_OVERFLOW reads %d", seen_full,
+                 table.overflow, overflow)
+    env.check(overflow == table.overflow, f"SLICE_SUSPECT_OVERFLOW reads {overflow}, {table.overflow} corrected errors "
+                                          "found the suspect table full")
     env.check(seen_full <= table.overflow, f"{seen_full} ErrSuspectFull for {table.overflow} overflows")
     table.overflow = seen_full
     model(env).axi_read_error_bursts = min(model(env).axi_read_error_bursts, model(env).seen_errors[Err.AXI_READ])
