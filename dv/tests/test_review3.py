@@ -1,4 +1,4 @@
-"""Review of stashing and deletion: directed cases at the top level"""
+"""Directed cases of the review of stashing and deletion"""
 
 import sys
 from pathlib import Path
@@ -472,7 +472,7 @@ async def flood_from_every_source(dut):
     await settle(env)
     env.check(len(await suspect_entries(env, slice_index)) == 16, "the suspect table is not full before the flood")
 
-    # Lines that report during the flood
+    # Prepare the lines that report during the flood
     poisoned = [line_in(slice_index, 440 + number, 0) for number in range(24)]
     overflow = [line_in(slice_index, 470 + number, 0) for number in range(12)]
     env.prefill(poisoned + overflow)
@@ -552,7 +552,7 @@ async def flood_from_every_source(dut):
     await settle(env)
     await env.cycles(100)
 
-    # Per unit, the reports that reached the event port while the flood ran
+    # Count the reports of each unit that reached the event port while the flood ran
     window = [event for event in env.ports[slice_index].error_events if start_cycle + 24 <= event.cycle <= end_cycle]
     reached = {name: sum(1 for event in window if event.err in codes) for name, codes in SOURCES.items()}
     count, dropped = await error_log(env, slice_index)
@@ -771,7 +771,7 @@ async def io_flood_every_source(dut):
     env.check(max(comp_waits, default=0) <= IO_MESSAGE_BOUND,
               f"an IoRspComp came {max(comp_waits)} cycles after its stash commit, bound {IO_MESSAGE_BOUND}")
 
-    # Reads that missed: first IoRspData beat against the last R beat of their line
+    # Bound the first IoRspData of each read that missed by its last R beat
     miss_waits = []
     for txn in reads:
         beats = [cycle for cycle in last_r.get((txn.slice, txn.tracker), []) if txn.accepted < cycle <= txn.answered]
@@ -786,7 +786,7 @@ async def io_flood_every_source(dut):
               f"{worst[1]} sent its first IoRspData {worst[0]} cycles after its last R beat, bound "
               f"{IO_MESSAGE_BOUND} after the line is in its buffer")
 
-    # Back-to-back IoReads of lines that hit, on slice 0
+    # Measure back-to-back IoReads of lines that hit, on slice 0
     hits = [line_in(0, 340 + number, 0) for number in range(48)]
     env.prefill(hits)
     await place_lines(env, hits, cores=range(8))
