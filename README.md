@@ -96,7 +96,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
 - The reference model feeds its suspect table from the event port, so it does not count a corrected report that the full error queue drops, which the slice's table now counts. A test that floods the queue while corrected errors arrive would see a suspect deletion that the model does not expect. No top-level test floods the queue during corrected errors yet.
-- A deletion lookup that finds its way held now sleeps until the holder retires. Only the functional deletion tests (`top_delete_*`) cover it, and no test counts the pipeline passes of a waiting deletion.
+- A deletion lookup that finds its way held now sleeps until the holder retires, but no test reaches that case. A deletion waits for the holder of its way in the line order before its lookup, so its lookup finds the way held only when the holder retires while the lookup is in the pipeline. A print of every deletion lookup at S3, added to a copy of the tree, saw 8 lookups in `top_delete_*` and `top_background_evict`, all of which committed.
 - The suspect table takes up to three reports a cycle in one chain of updates, which has not been through synthesis since, so its slack at 320 MHz is not known.
 - `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported, and only the first report that the suspect table drops in a cycle is logged, although each is counted.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
