@@ -202,7 +202,7 @@ The lookup of an IoWrite decides among three outcomes. The stash decision is pre
 
 A line found in the slice that cannot be updated in place is dropped first. The drop clears the valid bit and keeps the tag, so the commit record names the dropped line, and it returns the line's occupancy and pool entry. The tracker then looks up again and takes the line as a miss. After a stash with ``target_core_valid``, the tracker runs one more completion pass, which sends the StashHint through the snoop channel and waits for its ack, so the hint always follows the EvCommit of the stashed entry.
 
-An IoRead never allocates. A miss reads memory or a writeback entry into the tracker's line buffer. A hit copies the array line into the line buffer at S5, through a second staged port, and a line under an owner pointer is first snooped with SnpShared, whose dirty data is written to the array by the completion pass and sent from the line buffer. ``kls_io_rsp`` sends one message at a time: the four beats of a line go out on consecutive transfers, read from the line buffer, and pulls and completions take turns. A tracker retires only after its I/O messages have left.
+An IoRead never allocates. A miss reads memory or a writeback entry into the tracker's line buffer. A hit copies the array line into the line buffer at S5, through a second staged port, and a line under an owner pointer is first snooped with SnpShared, whose dirty data is written to the array by the completion pass and sent from the line buffer. ``kls_io_rsp`` holds one message at a time and loads the next one in the cycle of the last transfer of the one before, so messages leave back to back. It picks the next tracker in rotating order, starting after the tracker of the last message, with two priority encoders from ``rtl/lib`` (``kls_first_set``), one over the trackers above that point and one over all of them. The tracker whose message is leaving still offers it in that cycle, so it is left out of the pick. The four beats of a line go out on consecutive transfers, read from the line buffer. A tracker retires only after its I/O messages have left.
 
 Partitions and replacement
 --------------------------
