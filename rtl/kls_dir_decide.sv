@@ -405,4 +405,38 @@ module kls_dir_decide #(
     end
   end
 
+`ifndef SYNTHESIS
+  // Check the decision for any settled inputs
+  // The inputs are not reset, so only rules that hold for every input are checked here.
+  logic inputs_settled;
+  logic flags_settled;
+  assign inputs_settled = !$isunknown({op_i, hit_i, entry.valid, requester, snoop_targets_o});
+  assign flags_settled = !$isunknown(
+      {snoop_o, snoop_op_o, data_rsp_o, comp_rsp_o, pool_write_o, pool_free_o, alloc_o}
+  ) && !$isunknown(
+      {drop_o, io_stash_o, io_redo_o, io_send_o}
+  );
+
+  always_comb begin
+    if (inputs_settled && flags_settled) begin
+      assert final (!(data_rsp_o && comp_rsp_o))
+      else $error("kls_dir_decide: data and dataless response in one pass");
+      assert final (!(snoop_o && (data_rsp_o || comp_rsp_o)))
+      else $error("kls_dir_decide: snoop and response in one pass");
+      assert final (!snoop_o || snoop_targets_o != '0 || !entry.valid)
+      else $error("kls_dir_decide: snoop of a valid line without a target");
+      assert final (!snoop_o || snoop_op_o == kls_pkg::SnpStashHint || (snoop_targets_o & requester) == '0)
+      else $error("kls_dir_decide: requester snooped for its own request");
+      assert final (!(pool_write_o && pool_free_o))
+      else $error("kls_dir_decide: pool entry written and freed together");
+      assert final (!alloc_o || !hit_i)
+      else $error("kls_dir_decide: allocation on a hit");
+      assert final (!(drop_o || io_stash_o || io_redo_o) || op_i == kls_pkg::ReqIoWrite)
+      else $error("kls_dir_decide: stash outcome of a request other than an I/O write");
+      assert final (!io_send_o || op_i == kls_pkg::ReqIoRead)
+      else $error("kls_dir_decide: I/O line sent for a request other than an I/O read");
+    end
+  end
+`endif
+
 endmodule

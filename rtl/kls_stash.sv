@@ -54,4 +54,23 @@ module kls_stash #(
   assign room_o = 32'(stash_count) < 32'(target_quota);
   assign place_ways_o = target_lines & target_mask;
 
+`ifndef SYNTHESIS
+  // Check the decision for any settled inputs
+  logic settled;
+  assign settled = !$isunknown(
+      {target_quota, target_mask, line_valid_i, stashed_others, hits_i, room_o, place_ways_o}
+  );
+
+  always_comb begin
+    if (settled) begin
+      assert final (!room_o || $countones(stashed_others) < int'(target_quota))
+      else $error("kls_stash: room given to a set at its stash quota");
+      assert final ((stashed_others & hits_i) == '0)
+      else $error("kls_stash: the line itself counted against the quota");
+      assert final ((place_ways_o & ~(line_valid_i & target_mask)) == '0)
+      else $error("kls_stash: in-place way outside the target's valid lines and mask");
+    end
+  end
+`endif
+
 endmodule

@@ -113,4 +113,33 @@ module kls_tag_hazard #(
     end
   end
 
+`ifndef SYNTHESIS
+  // Check the decision for any settled inputs
+  // The inputs are not reset, so only rules that hold for every input are checked here.
+  logic ahead_match;
+  assign ahead_match = ahead_victim_i && ahead_victim_addr_i == line_i;
+
+  logic settled;
+  assign settled = !$isunknown(
+      {lookup_i, hit_i, fill_i, victim_match_i, later_victim_i, ahead_match, pending_i}
+  );
+
+  always_comb begin
+    if (settled) begin
+      assert final ((outcome_o == kls_core_pkg::OutSleep) == (sleep_o != kls_core_pkg::SlpNone))
+      else $error("kls_tag_hazard: sleep reason %0d with outcome %0d", sleep_o, outcome_o);
+      assert final (!(hit_i && sleep_o == kls_core_pkg::SlpPending))
+      else $error("kls_tag_hazard: a hit sleeps on a pending write");
+      assert final (outcome_o != kls_core_pkg::OutRetry || lookup_i)
+      else $error("kls_tag_hazard: retry of a pass that is no lookup");
+      assert final (!fill_i || (sleep_o != kls_core_pkg::SlpData && sleep_o != kls_core_pkg::SlpRsp))
+      else $error("kls_tag_hazard: a fill sleeps for a response slot");
+      assert final (pending_i == '0 || pending_i[pending_idx_o])
+      else $error("kls_tag_hazard: pending write %0d picked without a match", pending_idx_o);
+      assert final (later_victim_i || ahead_match || victim_match_i == '0 || victim_match_i[owner_o])
+      else $error("kls_tag_hazard: tracker %0d picked without a victim match", owner_o);
+    end
+  end
+`endif
+
 endmodule
