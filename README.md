@@ -83,6 +83,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | I/O read bandwidth, back-to-back IoReads that hit, one slice | reported only; the specification's limit is one `IoRspData` beat every cycle | 1.000 (2000 beats in 2000 cycles) | `make test` (`top_review3_io_flood`) |
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
+| I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.83 and 24.52 cycles (+45.7%), missed | `make test` (`top_isolation`) |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −111 ps (5.70 M cells, see Known issues) | `make synth` |
 
@@ -103,7 +104,8 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
-- The combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` carry no assertions of their own.
+- The assertions of the combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` check only rules that hold for every input, because their inputs come from unreset state that Verilator starts at random values. Rules about their inputs, such as at most one hit way or at most one pending write of a line, are not checked there.
+- `kls_tracker_order` and `kls_tracker_wb` still write out their own lowest-set-bit function instead of using the library encoder `kls_first_set`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
 - Every unit now runs at the top level, but the `coverage`, `formal` and `pnr` targets are not written yet, so line and branch coverage, the formal proofs and the layout are not measured.
 - A ReadUnique that holds an entry whose tag becomes uncorrectable does not complete from its tracker's record (design review S4, `top_review3_held_fatal` fails). Its completion pass writes the entry invalid with the tag lost and sends DataUnique, and the deletion then runs without back-invalidation, so the core keeps a modified line that the slice no longer holds and its data never reaches memory.
