@@ -220,9 +220,9 @@ A corrected tag entry, map row or pool vector is written back by the pass that r
 
 An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer, which zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. The occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 
-Ten sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool and the maintenance sequencer, which reports the deletions of the suspect table. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops two.
+Eleven sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool, the suspect table, which reports its drops, and the maintenance sequencer, which reports the deletions of the suspect table. Their order is that of ``err_source_e`` in ``kls_pkg``, whose last member sizes the queue, and ``kls_slice`` places each report at its source's index, so you add a source by naming it in the enumeration and driving its index. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops three.
 
-The ingress slot of the queue also carries ``ErrSuspectFull``. Ingress errors are rare, so a suspect report waits in a register while the ingress reports in the same cycle. ``ErrSuspectDelete`` has a slot of its own, the last one. Each queued deletion request of ``kls_maint`` carries its source, and a deletion from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
+``ErrSuspectFull`` comes straight from the registered ``overflow_o`` of ``kls_suspect``, which is high for one cycle after each cycle with drops, so the table offers one report per such cycle and holds none back. A report that finds no slot is counted in ``SLICE_ERR_DROPPED`` as any other. ``ErrSuspectDelete`` is the last source. Each queued deletion request of ``kls_maint`` carries its source, and a deletion from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
 
 Suspect table
 -------------

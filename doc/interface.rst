@@ -528,7 +528,7 @@ Malformed input never hangs the slice: it is dropped and logged.
 
 Several units of a slice can report errors in the same cycle. The slice queues every report of a
 cycle, with its set and way, and sends the queued reports on the event port one per cycle, oldest
-first. Reports of the same cycle are queued in the order tag, data, core write data, I/O write data, ack, directory, memory, ingress, pool, suspect table, so the reports of one unit keep their order. A bad core write-data line and a bad I/O write beat in the same cycle therefore give two ``ErrBadWriteData`` reports. The queue holds eight reports. A
+first. Reports of the same cycle are queued in the order tag, data, core write data, I/O write data, ack, directory, memory, ingress, pool, suspect table overflow (``ErrSuspectFull``), suspect table deletion (``ErrSuspectDelete``), so the reports of one unit keep their order. A bad core write-data line and a bad I/O write beat in the same cycle therefore give two ``ErrBadWriteData`` reports. The queue holds eight reports. A
 report that arrives while it is full is dropped and counted in the slice's ``SLICE_ERR_DROPPED``
 register, which the register map document describes (section Slice status).
 
@@ -540,7 +540,7 @@ entry stays taken and counted in ``POOL_USED`` of the line's partition until res
 Suspect table
 ~~~~~~~~~~~~~
 
-Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue, so up to three reports of one cycle can count on one entry. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. When several reports of one cycle are dropped, each is counted, and the first is logged. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry, after its EvDeleted and through the error queue, so software can add the entry to its deletion list. The entries are readable through the registers.
+Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue, so up to three reports of one cycle can count on one entry. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. When several reports of one cycle are dropped, each is counted, and the first is logged. The table offers its ``ErrSuspectFull`` to the error queue as a source of its own, and it never waits for a slot, so when the table drops reports in consecutive cycles, each of those cycles offers one report, and a report that the full queue does not take is counted in ``SLICE_ERR_DROPPED``. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry, after its EvDeleted and through the error queue, so software can add the entry to its deletion list. The entries are readable through the registers.
 
 Line deletion
 ~~~~~~~~~~~~~

@@ -157,8 +157,25 @@ package kls_pkg;
     ErrSuspectDelete = 4'd15
   } err_e;
 
-  // Error report sources of a slice, and the width of the count that one cycle drops
-  localparam int unsigned ErrSources = 10;
+  // Error report sources of a slice, in queue order
+  // A new source goes in before ErrSourceCount, which sizes the queue's inputs.
+  typedef enum int unsigned {
+    ErrSourceTag,
+    ErrSourceData,
+    ErrSourceCoreWriteData,
+    ErrSourceIoWriteData,
+    ErrSourceAck,
+    ErrSourceDirectory,
+    ErrSourceMemory,
+    ErrSourceIngress,
+    ErrSourcePool,
+    ErrSourceSuspectFull,
+    ErrSourceSuspectDelete,
+    ErrSourceCount
+  } err_source_e;
+
+  // Source count, and the width of the count that one cycle drops
+  localparam int unsigned ErrSources = int'(ErrSourceCount);
   localparam int unsigned ErrDropWidth = $clog2(ErrSources + 1);
 
 

@@ -124,13 +124,7 @@ module kls_slice #(
   logic maint_busy;
 
   // Suspect table and its deletion requests
-  logic suspect_full_q;
-  set_t suspect_full_set_q;
-  way_t suspect_full_way_q;
   logic suspect_del_ready;
-  kls_pkg::err_e ingress_code;
-  set_t ingress_set;
-  way_t ingress_way;
   logic suspect_del_valid;
   set_t suspect_del_set;
   way_t suspect_del_way;
@@ -841,42 +835,58 @@ module kls_slice #(
   localparam int unsigned ErrorSources = kls_pkg::ErrSources;
   localparam int unsigned ErrorDepth = 8;
 
-  error_report_t                    suspect_report;
   logic          [ErrorSources-1:0] error_valid;
   error_report_t [ErrorSources-1:0] error_report;
   logic                             queued_error_valid;
   error_report_t                    queued_error;
 
-  assign suspect_report = '{
-          code: kls_pkg::ErrSuspectDelete,
-          set: suspect_done_set,
-          way: suspect_done_way
-      };
+  // Place each unit's report at its source
+  always_comb begin
+    error_valid = '0;
+    error_report = '0;
 
-  assign error_valid = {
-    suspect_done,
-    pool_error_valid,
-    ingress_error_valid || suspect_full_q,
-    mem_error_valid,
-    dir_error_valid,
-    ack_error_valid,
-    io_wdata_error_valid,
-    core_wdata_error_valid,
-    data_error_valid,
-    tag_error_valid
-  };
-  assign error_report = {
-    suspect_report,
-    error_report_t'{code: pool_error, set: pool_error_set, way: pool_error_way},
-    error_report_t'{code: ingress_code, set: ingress_set, way: ingress_way},
-    error_report_t'{code: mem_error, set: '0, way: '0},
-    error_report_t'{code: dir_error, set: '0, way: '0},
-    error_report_t'{code: ack_error, set: '0, way: '0},
-    error_report_t'{code: io_wdata_error, set: '0, way: '0},
-    error_report_t'{code: core_wdata_error, set: '0, way: '0},
-    error_report_t'{code: data_error, set: pipe_error_set, way: data_error_way},
-    error_report_t'{code: tag_error, set: pipe_error_set, way: tag_error_way}
-  };
+    error_valid[kls_pkg::ErrSourceTag] = tag_error_valid;
+    error_report[kls_pkg::ErrSourceTag] = '{tag_error, pipe_error_set, tag_error_way};
+
+    error_valid[kls_pkg::ErrSourceData] = data_error_valid;
+    error_report[kls_pkg::ErrSourceData] = '{data_error, pipe_error_set, data_error_way};
+
+    error_valid[kls_pkg::ErrSourceCoreWriteData] = core_wdata_error_valid;
+    error_report[kls_pkg::ErrSourceCoreWriteData] = '{core_wdata_error, '0, '0};
+
+    error_valid[kls_pkg::ErrSourceIoWriteData] = io_wdata_error_valid;
+    error_report[kls_pkg::ErrSourceIoWriteData] = '{io_wdata_error, '0, '0};
+
+    error_valid[kls_pkg::ErrSourceAck] = ack_error_valid;
+    error_report[kls_pkg::ErrSourceAck] = '{ack_error, '0, '0};
+
+    error_valid[kls_pkg::ErrSourceDirectory] = dir_error_valid;
+    error_report[kls_pkg::ErrSourceDirectory] = '{dir_error, '0, '0};
+
+    error_valid[kls_pkg::ErrSourceMemory] = mem_error_valid;
+    error_report[kls_pkg::ErrSourceMemory] = '{mem_error, '0, '0};
+
+    error_valid[kls_pkg::ErrSourceIngress] = ingress_error_valid;
+    error_report[kls_pkg::ErrSourceIngress] = '{ingress_error, '0, '0};
+
+    error_valid[kls_pkg::ErrSourcePool] = pool_error_valid;
+    error_report[kls_pkg::ErrSourcePool] = '{pool_error, pool_error_set, pool_error_way};
+
+    // Offer the first report that the table dropped in the cycle
+    error_valid[kls_pkg::ErrSourceSuspectFull] = suspect_overflow;
+    error_report[kls_pkg::ErrSourceSuspectFull] = '{
+        kls_pkg::ErrSuspectFull,
+        suspect_overflow_set,
+        suspect_overflow_way
+    };
+
+    error_valid[kls_pkg::ErrSourceSuspectDelete] = suspect_done;
+    error_report[kls_pkg::ErrSourceSuspectDelete] = '{
+        kls_pkg::ErrSuspectDelete,
+        suspect_done_set,
+        suspect_done_way
+    };
+  end
 
   kls_err_queue #(
       .report_t(error_report_t),
@@ -950,28 +960,6 @@ module kls_slice #(
     suspect_entry_o[25:24] = suspect_entry_count;
     suspect_entry_o[31] = suspect_entry_valid;
   end
-
-  // Log a dropped error as ErrSuspectFull in the ingress slot of the queue
-  // Ingress errors are rare, so the report waits in a register while one is queued.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      suspect_full_q     <= 1'b0;
-      suspect_full_set_q <= '0;
-      suspect_full_way_q <= '0;
-    end else begin
-      if (suspect_overflow) begin
-        suspect_full_q     <= 1'b1;
-        suspect_full_set_q <= suspect_overflow_set;
-        suspect_full_way_q <= suspect_overflow_way;
-      end else if (!ingress_error_valid) begin
-        suspect_full_q <= 1'b0;
-      end
-    end
-  end
-
-  assign ingress_code = ingress_error_valid ? ingress_error : kls_pkg::ErrSuspectFull;
-  assign ingress_set  = ingress_error_valid ? '0 : suspect_full_set_q;
-  assign ingress_way  = ingress_error_valid ? '0 : suspect_full_way_q;
 
   logic unused_suspect;
   assign unused_suspect = ^{suspect_entry_requested, suspect_entry_stamp, suspect_index_i};
