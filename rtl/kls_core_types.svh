@@ -13,6 +13,14 @@
     logic map_fatal; \
   } set_row_t; \
   typedef struct packed { \
+    logic dirty; \
+    logic stash; \
+    poison_t poison; \
+    part_t part; \
+    kls_pkg::dir_mode_e dir_mode; \
+    dir_payload_t dir; \
+  } line_state_t; \
+  typedef struct packed { \
     trk_t tracker; \
     kls_pkg::pass_e pass; \
     kls_pkg::req_op_e op; \
@@ -27,6 +35,7 @@
     logic ack_data; \
     logic first; \
     logic hint; \
+    line_state_t line_state; \
   } issue_t; \
   typedef struct packed { \
     trk_t tracker; \
@@ -58,6 +67,7 @@
     logic io_comp; \
     logic io_redo; \
     logic io_stash; \
+    line_state_t line_state; \
   } report_t;
 
 `endif

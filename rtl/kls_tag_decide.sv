@@ -127,10 +127,29 @@ module kls_tag_decide #(
   assign entry_way = lookup ? hit_way : s3_q.op.way;
   assign entry_select = lookup ? hits : s3_q.way_select;
 
+  // Rebuild a held entry whose tag turned uncorrectable from the tracker's record
+  // The tracker still knows the line and its directory state, so its pass completes and writes the
+  // entry again, and the queued deletion then flushes a valid line.
+  logic held_fatal;
+
+  assign held_fatal = complete && s3_q.op.hit && row.fatal[s3_q.op.way];
+
   always_comb begin
     entry = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
       entry |= row.tags[way] & {$bits(tag_entry_t) {entry_select[way]}};
+    end
+    if (held_fatal) begin
+      entry = '{
+          valid: 1'b1,
+          dirty: s3_q.op.line_state.dirty,
+          stash: s3_q.op.line_state.stash,
+          poison: s3_q.op.line_state.poison,
+          part: s3_q.op.line_state.part,
+          tag: line_tag,
+          dir_mode: s3_q.op.line_state.dir_mode,
+          dir: s3_q.op.line_state.dir
+      };
     end
   end
 
@@ -257,9 +276,10 @@ module kls_tag_decide #(
   logic      pool_free;
   logic      victim_pool;
 
-  assign pool_vector = s3_q.pool_from_ram ? pool_vector_i : s3_q.pool_vector;
-  assign pool_bad = s3_q.pool_from_ram && pool_bad_i;
-  assign pool_fixed = s3_q.pool_from_ram && pool_fixed_i;
+  // Treat the vector of a rebuilt entry as unknown, because S1 read the pool at the corrupted pointer
+  assign pool_vector = held_fatal ? '1 : s3_q.pool_from_ram ? pool_vector_i : s3_q.pool_vector;
+  assign pool_bad = s3_q.pool_from_ram && pool_bad_i && !held_fatal;
+  assign pool_fixed = s3_q.pool_from_ram && pool_fixed_i && !held_fatal;
   assign entry_pool = entry.valid && entry.dir_mode == kls_pkg::DirPool &&
       (lookup ? hit : complete && s3_q.op.hit);
   assign pool_used = entry_pool && !(lookup && s3_q.op.op == kls_pkg::ReqWriteBack);
@@ -281,7 +301,7 @@ module kls_tag_decide #(
       .lines_i            (row.tags),
       .victim_select_i    (evict_select),
       .pool_vector_i      (pool_vector),
-      .pool_good_i        (!pool_bad),
+      .pool_good_i        (!pool_bad && !held_fatal),
       .pool_draw_i        (pool_draw),
       .pool_take_index_i  (take_index_i),
       .data_rsp_o         (data_rsp),
@@ -397,7 +417,7 @@ module kls_tag_decide #(
   // under a pool pointer sends its snoop two cycles after S4, once its vector is read.
   logic pool_retry;
 
-  assign pool_retry = (pool_used && !s3_q.pool_known) ||
+  assign pool_retry = (pool_used && !s3_q.pool_known && !held_fatal) ||
       (snoop_busy_i && (((lookup || complete) && snoop) || (victim_snoop && !victim_pool)));
   // Sleep a deletion on the tracker that holds its way
   // The holders come from the trackers' compare with the maintenance command's set and way, which
@@ -534,9 +554,11 @@ module kls_tag_decide #(
       s4_d.event_way = entry_way;
     end
 
-    if (commit && !fill && entry_write) begin
-      s4_d.row.tags[entry_way] = entry_next;
-      if (write_data) begin
+    // Write a rebuilt entry even when the pass leaves it unchanged
+    if (commit && !fill && (entry_write || held_fatal)) begin
+      s4_d.row.tags[entry_way]  = entry_write ? entry_next : entry;
+      s4_d.row.fatal[entry_way] = 1'b0;
+      if (entry_write && write_data) begin
         s4_d.row.tags[entry_way].poison = lb_pipe_poison_i;
       end
       s4_d.tag_we |= way_bit;
@@ -724,6 +746,14 @@ module kls_tag_decide #(
     s4_d.report.io_comp = io_memory;
     s4_d.report.io_redo = io_redo;
     s4_d.report.io_stash = io_stash || (fill && io_write);
+    s4_d.report.line_state = '{
+        dirty: s4_d.row.tags[entry_way].dirty,
+        stash: s4_d.row.tags[entry_way].stash,
+        poison: s4_d.row.tags[entry_way].poison,
+        part: s4_d.row.tags[entry_way].part,
+        dir_mode: s4_d.row.tags[entry_way].dir_mode,
+        dir: s4_d.row.tags[entry_way].dir
+    };
 
     // Tag and map errors of this pass
     if (s3_q.valid && !s3_q.init) begin
@@ -790,7 +820,8 @@ module kls_tag_decide #(
       (!snoop_targets[s3_q.op.core] || io_write || io_read))
   else $error("kls_tag_decide: snoop of line %h with a response or a bad target", line);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit && pool_used |-> s3_q.pool_known)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit && pool_used && !held_fatal |-> s3_q.pool_known)
   else $error("kls_tag_decide: pass of line %h committed without its pool vector", line);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -804,7 +835,7 @@ module kls_tag_decide #(
   else $error("kls_tag_decide: pool entry %0d written by S4 while S3 reads it", entry.dir);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      complete && s3_q.op.hit |-> hits[entry_way])
+      complete && s3_q.op.hit |-> hits[entry_way] || held_fatal)
   else $error("kls_tag_decide: completion pass misses its line %h", line);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -193,6 +193,7 @@ module kls_tracker #(
     logic                     stash_fill;
     logic                     hint_valid;
     logic                     hint;
+    line_state_t              line_state;
   } entry_t;
 
   entry_t      [Trackers-1:0] trk_q;
@@ -321,7 +322,8 @@ module kls_tracker #(
           hit: trk_q[index].hit,
           ack_data: trk_q[index].ack_data,
           first: trk_q[index].first,
-          hint: trk_q[index].hint
+          hint: trk_q[index].hint,
+          line_state: trk_q[index].line_state
       };
     end
   end
@@ -724,6 +726,7 @@ module kls_tracker #(
                     entry.io_comp = entry.io_comp || report.io_comp;
                     entry.stash_fill = report.fill && entry.io;
                     entry.s5_wait = 1'b1;
+                    entry.line_state = report.line_state;
                     if (report.fill) begin
                       entry.pass = kls_pkg::PassFill;
                     end else begin
@@ -733,12 +736,14 @@ module kls_tracker #(
                   kls_pkg::PassFill: begin
                     entry.fill = 1'b0;
                     entry.stash_fill = 1'b0;
+                    entry.line_state = report.line_state;
                   end
                   default: begin
                     entry.complete = 1'b0;
-                    entry.compack  = report.compack;
-                    entry.io_send  = report.io_send;
-                    entry.s5_wait  = 1'b1;
+                    entry.compack = report.compack;
+                    entry.io_send = report.io_send;
+                    entry.s5_wait = 1'b1;
+                    entry.line_state = report.line_state;
                     if (entry.hint) begin
                       entry.hint = 1'b0;
                       entry.snoop_wait = report.snoop;
@@ -828,7 +833,10 @@ module kls_tracker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_q       <= '0;
+      // Clear one tracker at a time, because a single fill of the array is wider than lint allows
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        trk_q[index] <= '0;
+      end
       link_q      <= 1'b0;
       link_trk_q  <= '0;
       link_addr_q <= '0;
