@@ -266,6 +266,57 @@ async def held_entry_turns_uncorrectable(dut):
 
 
 @cocotb.test()
+async def entry_turns_uncorrectable_before_compack(dut):
+    """S4: a ReadUnique that waits only for its CompAck holds an entry whose tag turns uncorrectable.
+
+    Core 1 owns the line modified, and core 2's ReadUnique takes it with core 1's data, so the
+    slice copy is dirty. The DataUnique is held 400 cycles in the ring, so core 2's tracker holds
+    the way with no pass left. A double-bit upset then hits the tag, and a miss of another line of
+    the set reads it. The entry must still be deleted with back-invalidation and writeback.
+    """
+    env = await start(dut, 605, "s4_fatal_before_compack")
+    set_index = 665
+    line = line_in(0, set_index, 0)
+    other = line_in(0, set_index, 1)
+    env.prefill([line, other])
+    await env.run(1, RU, line)
+    await settle(env)
+    slice_index, _, way = place_of(env, line)
+    env.check(env.cores[1].state(line) == "M", f"core 1 holds the line in {env.cores[1].state(line)}, M expected")
+
+    # Hold core 2's data in the ring, then upset the tag while its tracker waits for the CompAck
+    env.delays["data"] = (400, 400)
+    unique = env.request(2, RU, line)
+    await env.until(lambda: unique.answered_at_port is not None, 2000, "the DataUnique to core 2")
+    env.delays["data"] = (1, 10)
+    model(env).expect_error(Err.TAG_FATAL, 16)
+    await inject(env, flip_tag, slice_index, set_index, way, bits=2)
+    upset = env.cycle
+    probe = env.request(3, RS, other)
+    await wait_error(env, Err.TAG_FATAL, 1)
+    env.log.info("DataUnique at %d, ErrTagFatal reported at cycle %d", unique.answered_at_port,
+                 env.errors_seen(Err.TAG_FATAL)[0].cycle)
+    await env.wait([unique, probe], limit=4000)
+    await env.until(lambda: events(env, slice_index, EventKind.DELETED, since=upset), 4000, "the EvDeleted of the entry")
+    await settle(env)
+
+    # Check the deletion against the rule for a held entry
+    deleted = events(env, slice_index, EventKind.DELETED, since=upset)[0]
+    back = [snoop for snoop in env.snoops(line)
+            if snoop.opcode == SnpOp.INVALIDATE and 2 in snoop.targets and snoop.cycle >= upset]
+    env.log.info("EvDeleted at %d, back-invalidations of core 2 at %s", deleted.cycle, [snoop.cycle for snoop in back])
+    env.check((deleted.set, deleted.way) == (set_index, way), f"EvDeleted names set {deleted.set} way {deleted.way}")
+    env.check(unique.resp == DataResp.UNIQUE, f"core 2's ReadUnique answered {unique.resp}, DataUnique expected")
+    env.check(bool(back) and back[-1].cycle < deleted.cycle, "the deletion did not invalidate core 2")
+    env.check(not env.cores[2].holds(line), "core 2 still holds the line of the deleted entry")
+    await env.until(lambda: env.memory_line(line) == env.golden.value(line), 1000,
+                    "the line's dirty data reaching memory after the deletion")
+    tag = await read_tag(env, slice_index, set_index, way)
+    env.check(tag["deleted"] == 1 and tag["valid"] == 0, f"tag read after the deletion: {tag}")
+    await env.finish()
+
+
+@cocotb.test()
 async def deleted_ways_report_nothing(dut):
     """S5: upsets in the tags of deleted ways are never reported, and the suspect table stays empty."""
     env = await start(dut, 603, "s5_deleted_ways")
