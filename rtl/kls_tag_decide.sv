@@ -83,6 +83,7 @@ module kls_tag_decide #(
   way_mask_t  entry_select;
   way_t       entry_way;
   tag_entry_t entry;
+  logic       held_fatal;
 
   assign line = s3_q.op.addr;
   assign line_tag = line[kls_pkg::line_addr_width(Cfg)-1:SetWidth];
@@ -124,23 +125,24 @@ module kls_tag_decide #(
   end
 
   assign hit = hits != '0;
-  assign entry_way = lookup ? hit_way : s3_q.op.way;
-  assign entry_select = lookup ? hits : s3_q.way_select;
+  assign entry_way = lookup && !held_fatal ? hit_way : s3_q.op.way;
+  assign entry_select = lookup && !held_fatal ? hits : s3_q.way_select;
 
   // Rebuild a held entry whose tag turned uncorrectable from the tracker's record
-  // The tracker still knows the line and its directory state, so its pass completes and writes the
-  // entry again, and the queued deletion then flushes a valid line.
-  logic held_fatal;
+  // The tracker still knows the line and its directory state, so a completion writes the entry
+  // again. A deletion takes the record of the holder it waited for and writes it in its lookup,
+  // so it flushes a valid line even when the holder had no pass left.
+  logic                  rebuild_write;
+  tag_entry_t [Ways-1:0] tags;
 
-  assign held_fatal = complete && s3_q.op.hit && row.fatal[s3_q.op.way];
+  assign held_fatal = (complete || delete_lookup || delete_fill) && s3_q.op.hit &&
+      row.fatal[s3_q.op.way];
+  assign rebuild_write = held_fatal && (complete || delete_lookup);
 
   always_comb begin
-    entry = '0;
-    for (int unsigned way = 0; way < Ways; way++) begin
-      entry |= row.tags[way] & {$bits(tag_entry_t) {entry_select[way]}};
-    end
+    tags = row.tags;
     if (held_fatal) begin
-      entry = '{
+      tags[s3_q.op.way] = '{
           valid: 1'b1,
           dirty: s3_q.op.line_state.dirty,
           stash: s3_q.op.line_state.stash,
@@ -150,6 +152,13 @@ module kls_tag_decide #(
           dir_mode: s3_q.op.line_state.dir_mode,
           dir: s3_q.op.line_state.dir
       };
+    end
+  end
+
+  always_comb begin
+    entry = '0;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      entry |= tags[way] & {$bits(tag_entry_t) {entry_select[way]}};
     end
   end
 
@@ -253,14 +262,14 @@ module kls_tag_decide #(
   logic                io_redo;
 
   // Evict the line of a deletion from its own way
-  assign delete_hit = delete_lookup && hits[s3_q.op.way];
+  assign delete_hit = delete_lookup && (hits[s3_q.op.way] || held_fatal);
   assign evict_way = delete_lookup ? s3_q.op.way : victim_way;
   assign evict_select = delete_lookup ? s3_q.way_select : victim_select;
 
   always_comb begin
     victim_entry = '0;
     for (int unsigned way = 0; way < Ways; way++) begin
-      victim_entry |= row.tags[way] & {$bits(tag_entry_t) {evict_select[way]}};
+      victim_entry |= tags[way] & {$bits(tag_entry_t) {evict_select[way]}};
     end
   end
 
@@ -298,7 +307,7 @@ module kls_tag_decide #(
       .hit_i              (complete ? s3_q.op.hit : hit),
       .entry_i            (entry),
       .ack_data_i         (s3_q.op.ack_data),
-      .lines_i            (row.tags),
+      .lines_i            (tags),
       .victim_select_i    (evict_select),
       .pool_vector_i      (pool_vector),
       .pool_good_i        (!pool_bad && !held_fatal),
@@ -491,6 +500,11 @@ module kls_tag_decide #(
   assign release_part = (drop || delete_fill) ? entry.part : victim_entry.part;
 
   // Build the new row and the S4 work
+  tag_entry_t record;
+  logic       unused_record;
+
+  assign unused_record = ^{record.valid, record.tag};
+
   always_comb begin
     tag_entry_t filled;
     way_mask_t  way_bit;
@@ -534,7 +548,8 @@ module kls_tag_decide #(
     // A background eviction, marked in the transaction id, ends in an invalidating EvCommit
     // Report alloc only for a core miss, because a stash fill is counted as a stash
     if (commit && delete_fill) begin
-      s4_d.row.tags[entry_way] = '0;
+      s4_d.row.tags[entry_way]  = '0;
+      s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
       s4_d.event_deleted = !s3_q.op.txn[0];
@@ -555,7 +570,7 @@ module kls_tag_decide #(
     end
 
     // Write a rebuilt entry even when the pass leaves it unchanged
-    if (commit && !fill && (entry_write || held_fatal)) begin
+    if (commit && !fill && (entry_write || rebuild_write)) begin
       s4_d.row.tags[entry_way]  = entry_write ? entry_next : entry;
       s4_d.row.fatal[entry_way] = 1'b0;
       if (entry_write && write_data) begin
@@ -564,7 +579,7 @@ module kls_tag_decide #(
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
       s4_d.event_written = 1'b1;
-      s4_d.event_hit = lookup ? hit : s3_q.op.hit;
+      s4_d.event_hit = lookup ? hit || held_fatal : s3_q.op.hit;
       s4_d.event_way = entry_way;
       s4_d.event_old_tag = entry.tag;
     end
@@ -723,7 +738,7 @@ module kls_tag_decide #(
     s4_d.report.sleep_tracker = sleep_owner;
     s4_d.report.sleep_pending = pending_idx;
     s4_d.report.way = hit ? hit_way : evict_way;
-    s4_d.report.hit = lookup && hit;
+    s4_d.report.hit = lookup && (hit || delete_hit);
     s4_d.report.hold = lookup && (hit || allocate);
     s4_d.report.pull = lookup && pull;
     s4_d.report.victim = victim_valid;
@@ -746,13 +761,14 @@ module kls_tag_decide #(
     s4_d.report.io_comp = io_memory;
     s4_d.report.io_redo = io_redo;
     s4_d.report.io_stash = io_stash || (fill && io_write);
+    record = delete_lookup ? tags[s3_q.op.way] : s4_d.row.tags[entry_way];
     s4_d.report.line_state = '{
-        dirty: s4_d.row.tags[entry_way].dirty,
-        stash: s4_d.row.tags[entry_way].stash,
-        poison: s4_d.row.tags[entry_way].poison,
-        part: s4_d.row.tags[entry_way].part,
-        dir_mode: s4_d.row.tags[entry_way].dir_mode,
-        dir: s4_d.row.tags[entry_way].dir
+        dirty: record.dirty,
+        stash: record.stash,
+        poison: record.poison,
+        part: record.part,
+        dir_mode: record.dir_mode,
+        dir: record.dir
     };
 
     // Tag and map errors of this pass
@@ -796,7 +812,7 @@ module kls_tag_decide #(
   else $error("kls_tag_decide: way selection %b does not match way %0d", entry_select, s3_q.op.way);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_q.valid && !s3_q.init |-> victim_entry == row.tags[evict_way])
+      s3_q.valid && !s3_q.init |-> victim_entry == tags[evict_way])
   else $error("kls_tag_decide: victim entry is not the entry of way %0d", evict_way);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

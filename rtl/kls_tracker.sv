@@ -577,6 +577,23 @@ module kls_tracker #(
     return result;
   endfunction
 
+  // Find a retiring tracker that holds the way and line of the deletion
+  logic        holder_retires;
+  line_state_t holder_state;
+
+  always_comb begin
+    holder_retires = 1'b0;
+    holder_state   = '0;
+    for (int unsigned index = 0; index < MaintTracker; index++) begin
+      if (retire_mask[index] && trk_q[index].hold &&
+          trk_q[index].addr == trk_q[MaintTracker].addr &&
+          trk_q[index].way == trk_q[MaintTracker].way) begin
+        holder_retires = 1'b1;
+        holder_state   = trk_q[index].line_state;
+      end
+    end
+  end
+
   // Next state of every tracker
   always_comb begin
     for (int unsigned index = 0; index < Trackers; index++) begin
@@ -615,6 +632,16 @@ module kls_tracker #(
       if (miss_mask[index]) begin
         entry.miss = 1'b0;
       end
+
+      // Take the record of the holder that a deletion waits for, as the holder retires
+      // A holder with no pass left leaves an uncorrectable entry unwritten, so the deletion's own
+      // lookup rebuilds it from this record.
+      if (index == MaintTracker && active[index] && entry.op == kls_pkg::ReqDelete &&
+          entry.pass == kls_pkg::PassLookup && holder_retires) begin
+        entry.hit = 1'b1;
+        entry.line_state = holder_state;
+      end
+
       if (pull_mask[index]) begin
         entry.pull = 1'b0;
       end
