@@ -287,7 +287,7 @@ The I/O channels, stashing, line deletion and restore, the suspect table, poison
      - Core 2's ReadUnique of L, which core 1 holds modified in way W, sends SnpInvalidate. A double-bit upset then hits the tag of W, and a miss of another line in the set finds it uncorrectable, so W is deleted at once. Core 1 acks with its data, and core 2's completion pass finds no entry. If it sends DataUnique, core 2 owns a line that the slice does not hold, and its later WriteBack is dropped as not present. The tracker still held the address and directory state that the rule calls lost. The deletion at once also bypasses the maintenance tracker, although only a command or the suspect table deletes, and adds a second tag change to the miss's own commit.
      - data loss
      - Add to the interface specification that only an uncorrectable entry that no tracker holds is deleted at once. An entry that a tracker holds, as its line or its victim, is rewritten from that tracker's record by its next pass and then deleted by a queued deletion with writeback and back-invalidation. The specification should also say when each of these reports EvDeleted.
-     - ``test_deletion.uncorrectable_tag`` (``top_ecc``) for an entry that no request holds; ``test_review3.held_entry_turns_uncorrectable`` (``top_review3_held_fatal``) for a ReadUnique that holds it. A request that holds it with no pass left to make is not rebuilt (see the README's known issues)
+     - ``test_deletion.uncorrectable_tag`` (``top_ecc``) for an entry that no request holds; ``test_review3.held_entry_turns_uncorrectable`` (``top_review3_held_fatal``) for a ReadUnique that holds it; ``test_review3.entry_turns_uncorrectable_before_compack`` (``top_review3_held_compack``) for a ReadUnique that only waits for its CompAck
    * - S5
      - Way 3 of a busy set X has a stuck tag bit. Every pass over set X reports ErrTagCorrected for way 3 and writes it back in vain, so the suspect table deletes it after three passes. Nothing exempts the tag of a deleted way, which is still read and checked with its set, so the reports go on. The table takes (X, 3) again and asks for its deletion every three passes, the maintenance tracker stays busy deleting a deleted entry, and the reports fill the error queue, which then drops other units' reports. A stuck double-bit error does the same with ErrTagFatal and an EvDeleted per pass.
      - lost reports, maintenance starvation

@@ -498,7 +498,7 @@ Errors
 
 Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported, and the corrected entry is written back. A corrected data word is written back to the array before the tracker of the read that found it retires, so a later request to the line does not find the same error again. An uncorrectable data error returns the affected beats with their poison bits set and sets those poison bits in the line's tag entry, so the line stays poisoned in the slice, in every later response and in any later memory write (WUSER). A later write of the whole line (a WriteBack, the dirty data of a snoop ack, a stash) replaces the poison bits with those of the new data. An AXI read error poisons the beats that it affects in the same way. Memory keeps poison only through its read response: a memory that stores a beat written with WUSER set must answer a later read of that beat with an error response (RRESP SLVERR), so the beat comes back poisoned and is logged as ``ErrAxiRead``. The testbench memory behaves this way. Every error is reported on the event port and in the slice's error log, and can raise the interrupt.
 
-An uncorrectable tag entry is reported as ``ErrTagFatal``, and from then on no operation hits it or allocates it. A deletion of the entry is queued for the maintenance tracker, as a deletion from the suspect table is. When no request holds the entry, the deletion runs without writeback and without back-invalidation, because the entry's address and directory state are lost, and an EvDeleted names it. A request that holds the entry, as its line or as the victim of its miss, completes from the state that its tracker recorded and writes the entry again, and the deletion then runs as any deletion does, with back-invalidation and writeback. A request whose recorded entry holds a pool pointer completes as if the vector named every core, because the vector is not read again for it. Its CleanUnique is then answered with DataUnique, and its WriteBack leaves the vector as it is. The line of an entry deleted without writeback stays counted in the occupancy of its partition, because its partition cannot be trusted, and a pool pointer in it is lost, as below. The error is reported by every operation that reads the entry until its deletion runs.
+An uncorrectable tag entry is reported as ``ErrTagFatal``, and from then on no operation hits it or allocates it. A deletion of the entry is queued for the maintenance tracker, as a deletion from the suspect table is. When no request holds the entry, the deletion runs without writeback and without back-invalidation, because the entry's address and directory state are lost, and an EvDeleted names it. A request that holds the entry, as its line or as the victim of its miss, completes from the state that its tracker recorded and writes the entry again, and the deletion then runs as any deletion does, with back-invalidation and writeback. A request that has no pass left when the error is found (it waits only for a CompAck or an I/O message) writes nothing itself. The deletion then writes the entry again from that request's record, with an EvCommit, before it runs. A request whose recorded entry holds a pool pointer completes as if the vector named every core, because the vector is not read again for it. Its CleanUnique is then answered with DataUnique, and its WriteBack leaves the vector as it is. The line of an entry deleted without writeback stays counted in the occupancy of its partition, because its partition cannot be trusted, and a pool pointer in it is lost, as below. The error is reported by every operation that reads the entry until its deletion runs.
 
 A deleted way's tag entry is not checked: its errors are neither reported nor written back and never reach the suspect table. An upset is reported once. An operation that receives a row through the bypass, because an earlier operation wrote it back, reports no error of that row. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
 

@@ -106,5 +106,5 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` carry no assertions of their own.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
 - Every unit now runs at the top level, but the `coverage`, `formal` and `pnr` targets are not written yet, so line and branch coverage, the formal proofs and the layout are not measured.
-- A request that holds an entry whose tag becomes uncorrectable is rebuilt from its tracker's record only by a later pass of its own. A tracker that has made its last pass and only waits for its CompAck (a hit read, or a ReadUnique after its completion pass) or for its I/O message leaves the entry unreadable when it retires. `top_review3_held_compack` fails on it: after core 2's CompAck the deletion lookup finds no line, and the next map pass takes the zeroed entry, whose map bit the first pass set, as already deleted. No EvDeleted follows within 4,000 cycles, core 2 keeps the modified line and its data never reaches memory. No test reaches a rebuilt entry under a pool pointer or the completion of a WriteBack, IoRead or IoWrite.
+- An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
 - `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
