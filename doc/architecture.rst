@@ -218,7 +218,7 @@ The fault model separates transient upsets in flops and arrays from permanent de
 
 A corrected tag entry, map row or pool vector is written back by the pass that read it. A hit whose data read needed correction keeps the corrected line in a scrub register of the tag pipeline, and a scrub pass (``PassScrub``) writes it back to the data array at S4. The pass also sets the poison bits of the tag entry for every beat that could not be corrected, so that beat stays poisoned in later responses and writebacks even though its rewritten code word is now clean. The read's tracker cannot retire until the scrub pass reaches S4, so no later request to the line can read the old word. The register holds one line. An error found while it is busy is reported but not written back, so the next read reports it again. Reads of a victim or of a deleted line are not scrubbed, because the line leaves the way.
 
-An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer. When no tracker holds the way, the map pass zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. A tracker that holds the way keeps the state that its last pass left in the entry (dirty, stash and poison bits, partition and directory), which every lookup, fill and completion reports to it. Its next completion pass rebuilds the entry from that record and its line address instead of the zeroed read, and writes it back with good check bits even when the pass changes nothing. The deletion, linked behind the tracker, then finds a valid line and flushes it with back-invalidation and writeback. A holder that has no pass left retires without writing the entry. The maintenance tracker takes the record of a retiring tracker that holds its line and way, and its lookup rebuilds the entry from it, writes it with good check bits and an EvCommit, and evicts it as usual. A pool vector is not read for a rebuilt entry, so the pass treats it as naming every core and reports no pool error. The occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
+An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer. When no tracker holds the way, the map pass zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. A tracker that holds the way keeps the state that its last pass left in the entry (dirty, stash and poison bits, partition and directory), which every lookup, fill and completion reports to it. Its next completion pass rebuilds the entry from that record and its line address instead of the zeroed read, and writes it back with good check bits even when the pass changes nothing. The deletion, linked behind the tracker, then finds a valid line and flushes it with back-invalidation and writeback. A holder that has no pass left retires without writing the entry. The maintenance tracker takes the record of a retiring tracker that holds its line and way, and its lookup rebuilds the entry from it, writes it with good check bits and an EvCommit, and evicts it as usual. A pool vector is not read for a rebuilt entry, so the pass treats it as naming every core and reports no pool error. When no tracker holds the way, the occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 
 Ten sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool and the maintenance sequencer, which reports the deletions of the suspect table. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops two.
 
