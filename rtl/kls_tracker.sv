@@ -193,6 +193,7 @@ module kls_tracker #(
     logic                     stash_fill;
     logic                     hint_valid;
     logic                     hint;
+    line_state_t              line_state;
   } entry_t;
 
   entry_t      [Trackers-1:0] trk_q;
@@ -321,7 +322,8 @@ module kls_tracker #(
           hit: trk_q[index].hit,
           ack_data: trk_q[index].ack_data,
           first: trk_q[index].first,
-          hint: trk_q[index].hint
+          hint: trk_q[index].hint,
+          line_state: trk_q[index].line_state
       };
     end
   end
@@ -575,6 +577,23 @@ module kls_tracker #(
     return result;
   endfunction
 
+  // Find a retiring tracker that holds the way and line of the deletion
+  logic        holder_retires;
+  line_state_t holder_state;
+
+  always_comb begin
+    holder_retires = 1'b0;
+    holder_state   = '0;
+    for (int unsigned index = 0; index < MaintTracker; index++) begin
+      if (retire_mask[index] && trk_q[index].hold &&
+          trk_q[index].addr == trk_q[MaintTracker].addr &&
+          trk_q[index].way == trk_q[MaintTracker].way) begin
+        holder_retires = 1'b1;
+        holder_state   = trk_q[index].line_state;
+      end
+    end
+  end
+
   // Next state of every tracker
   always_comb begin
     for (int unsigned index = 0; index < Trackers; index++) begin
@@ -613,6 +632,16 @@ module kls_tracker #(
       if (miss_mask[index]) begin
         entry.miss = 1'b0;
       end
+
+      // Take the record of the holder that a deletion waits for, as the holder retires
+      // A holder with no pass left leaves an uncorrectable entry unwritten, so the deletion's own
+      // lookup rebuilds it from this record.
+      if (index == MaintTracker && active[index] && entry.op == kls_pkg::ReqDelete &&
+          entry.pass == kls_pkg::PassLookup && holder_retires) begin
+        entry.hit = 1'b1;
+        entry.line_state = holder_state;
+      end
+
       if (pull_mask[index]) begin
         entry.pull = 1'b0;
       end
@@ -724,6 +753,7 @@ module kls_tracker #(
                     entry.io_comp = entry.io_comp || report.io_comp;
                     entry.stash_fill = report.fill && entry.io;
                     entry.s5_wait = 1'b1;
+                    entry.line_state = report.line_state;
                     if (report.fill) begin
                       entry.pass = kls_pkg::PassFill;
                     end else begin
@@ -733,12 +763,14 @@ module kls_tracker #(
                   kls_pkg::PassFill: begin
                     entry.fill = 1'b0;
                     entry.stash_fill = 1'b0;
+                    entry.line_state = report.line_state;
                   end
                   default: begin
                     entry.complete = 1'b0;
-                    entry.compack  = report.compack;
-                    entry.io_send  = report.io_send;
-                    entry.s5_wait  = 1'b1;
+                    entry.compack = report.compack;
+                    entry.io_send = report.io_send;
+                    entry.s5_wait = 1'b1;
+                    entry.line_state = report.line_state;
                     if (entry.hint) begin
                       entry.hint = 1'b0;
                       entry.snoop_wait = report.snoop;
@@ -828,7 +860,10 @@ module kls_tracker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trk_q       <= '0;
+      // Clear one tracker at a time, because a single fill of the array is wider than lint allows
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        trk_q[index] <= '0;
+      end
       link_q      <= 1'b0;
       link_trk_q  <= '0;
       link_addr_q <= '0;
