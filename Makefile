@@ -20,7 +20,7 @@ include tools/tools.mk
 include tools/cocotb.mk
 
 .PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator py-test mutants \
-  sim-sv-build sim-sv-verilator-build
+  sim-sv-build sim-sv-verilator-build formal
 
 all: lint elab test
 
@@ -93,6 +93,20 @@ sim-sv-build:
 
 sim-sv-verilator-build:
 	@verilator --lint-only --timing -Wno-fatal -f $(MACRO_MODELS_F) -f $(FILELIST) --top-module $(TOP)
+
+# Formal proofs at small sizes, each job in its own folder under build/formal
+FORMAL_DIR := dv/formal
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard $(FORMAL_DIR)/*.sby))))
+
+formal:
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs, $(JOBS) at a time"
+	@mkdir -p $(BUILD_DIR)/formal
+	@rm -f $(BUILD_DIR)/formal/*.result
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || true
+	@python3 $(FORMAL_DIR)/summary.py $(BUILD_DIR)/formal $(FORMAL_PROOFS)
+
+formal-%:
+	@python3 $(FORMAL_DIR)/prove.py $(FORMAL_DIR)/$*.sby $(BUILD_DIR)/formal
 
 # Protocol models, outside CI
 ifneq ($(wildcard model/model.mk),)

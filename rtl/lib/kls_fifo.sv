@@ -80,6 +80,29 @@ module kls_fifo #(
   end
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({push_valid_i, pop_ready_i}))
   else $error("kls_fifo: unknown handshake");
+
+  // Keep the accepted entries in order
+  T pushed_q[$];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_q.delete();
+    end else begin
+      if (pop) begin
+        void'(pushed_q.pop_front());
+      end
+      if (push) begin
+        pushed_q.push_back(push_data_i);
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(count_q) == pushed_q.size())
+  else
+    $error("kls_fifo: count %0d for %0d entries pushed and not popped", count_q, pushed_q.size());
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pop_valid_o |-> pushed_q.size() != 0 && pop_data_o === pushed_q[0])
+  else $error("kls_fifo: head is not the oldest entry pushed");
 `endif
 
 endmodule
