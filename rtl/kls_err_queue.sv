@@ -137,6 +137,85 @@ module kls_err_queue #(
   else $error("kls_err_queue: %0d slots written for %0d reports", $countones(slot_write), accepted);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(report_valid_i))
   else $error("kls_err_queue: unknown report valid");
+
+  // Keep the reports of every cycle that found slots, oldest cycle first
+  // The reports of one cycle may leave in any order, and the ones beyond the free slots are
+  // dropped, so a leaving report is looked up among all reports of the oldest cycle.
+  bits_t              offers_q         [$];
+  int unsigned        cycle_size_q     [$];
+  int unsigned        cycle_left_q     [$];
+  int unsigned        waiting;
+  int unsigned        leave_index;
+  logic               leave_known;
+  logic        [31:0] drops_expected_q;
+
+  always_comb begin
+    waiting = 0;
+    foreach (cycle_left_q[index]) waiting += cycle_left_q[index];
+    leave_known = 1'b0;
+    leave_index = 0;
+    if (cycle_size_q.size() != 0) begin
+      for (int unsigned index = 0; index < cycle_size_q[0]; index++) begin
+        if (!leave_known && offers_q[index] === bits_t'(report_o)) begin
+          leave_known = 1'b1;
+          leave_index = index;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offers_q.delete();
+      cycle_size_q.delete();
+      cycle_left_q.delete();
+      drops_expected_q <= '0;
+    end else begin
+      int unsigned size;
+      int unsigned left;
+      int unsigned offers;
+      int unsigned room;
+      int unsigned taken;
+
+      // Take the leaving report out of the oldest cycle
+      if (valid_o && leave_known) begin
+        offers_q.delete(leave_index);
+        size = cycle_size_q.pop_front() - 1;
+        left = cycle_left_q.pop_front() - 1;
+        if (left == 0) begin
+          repeat (size) void'(offers_q.pop_front());
+        end else begin
+          cycle_size_q.push_front(size);
+          cycle_left_q.push_front(left);
+        end
+      end
+
+      // Add this cycle's reports, as many taken as slots are free
+      offers = 0;
+      for (int source = 0; source < Sources; source++) begin
+        if (held_valid_q[source]) begin
+          offers_q.push_back(held_q[source]);
+          offers++;
+        end
+      end
+      room  = Depth - waiting + 32'(valid_o);
+      taken = (offers < room) ? offers : room;
+      if (taken != 0) begin
+        cycle_size_q.push_back(offers);
+        cycle_left_q.push_back(taken);
+      end else begin
+        repeat (offers) void'(offers_q.pop_back());
+      end
+      drops_expected_q <= offers - taken;
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o == (waiting != 0))
+  else $error("kls_err_queue: valid %b with %0d reports taken and not sent", valid_o, waiting);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> leave_known)
+  else $error("kls_err_queue: report %h sent out of order, twice or never offered", report_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(dropped_o) == drops_expected_q)
+  else $error("kls_err_queue: %0d drops counted, %0d expected", dropped_o, drops_expected_q);
 `endif
 
 endmodule
