@@ -301,6 +301,11 @@ module kls_partition #(
   ) && victim_onehot[victim_way_o])
   else $error("kls_partition: victim selection %b is not one way", victim_onehot);
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      victim_valid_o |-> victim_onehot_o == (way_mask_t'(1) << victim_way_o) &&
+      (victim_onehot_o & blocked_i) == '0 && way_mask_q[req_part_i][victim_way_o])
+  else $error("kls_partition: victim way %0d is blocked or outside the way mask", victim_way_o);
+
   for (genvar part = 0; part < Partitions; part++) begin : gen_flag_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         at_max[part] == (occupancy[part] >= max_lines_q[part]) &&
