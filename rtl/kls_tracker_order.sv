@@ -234,6 +234,63 @@ module kls_tracker_order #(
           "kls_tracker_order: pick %0d names %b of %b", pick, oldest_o[pick], candidates_i[pick]
       );
   end
+
+  // Stamp every admission, starting from the index order of reset
+  int unsigned             stamp_q        [Trackers];
+  int unsigned             next_stamp_q;
+  logic                    age_matches;
+  trk_vec_t    [Picks-1:0] first_admitted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        stamp_q[index] <= index;
+      end
+      next_stamp_q <= Trackers;
+    end else if (admit_valid_i) begin
+      stamp_q[admit_tracker_i] <= next_stamp_q;
+      next_stamp_q <= next_stamp_q + 1;
+    end
+  end
+
+  // Compare the age order and the picks with the stamps
+  always_comb begin
+    age_matches = 1'b1;
+    for (int unsigned row = 0; row < Trackers; row++) begin
+      for (int unsigned column = 0; column < Trackers; column++) begin
+        if (older_q[row][column] != (stamp_q[row] < stamp_q[column])) begin
+          age_matches = 1'b0;
+        end
+      end
+    end
+    for (int unsigned pick = 0; pick < Picks; pick++) begin
+      int unsigned best;
+      first_admitted[pick] = '0;
+      best = Trackers;
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        if (candidates_i[pick][index] && (best == Trackers || stamp_q[index] < stamp_q[best])) begin
+          best = index;
+        end
+      end
+      if (best != Trackers) begin
+        first_admitted[pick][best] = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) age_matches)
+  else $error("kls_tracker_order: age order differs from the admission order");
+
+  for (genvar pick = 0; pick < Picks; pick++) begin : gen_first_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_o[pick] == first_admitted[pick])
+    else
+      $error(
+          "kls_tracker_order: pick %0d names %b, first admitted is %b",
+          pick,
+          oldest_o[pick],
+          first_admitted[pick]
+      );
+  end
 `endif
 
 endmodule
