@@ -783,6 +783,65 @@ module kls_tag_decide #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) fill |-> outcome == kls_core_pkg::OutCommit)
   else $error("kls_tag_decide: fill pass of tracker %0d did not commit", s3_q.op.tracker);
+
+  // Name the cores that an entry and its pool vector allow to hold the line
+  function automatic core_vec_t named_cores(logic valid, kls_pkg::dir_mode_e mode,
+                                            dir_payload_t dir, core_vec_t vector);
+    core_vec_t cores;
+    cores = '0;
+    if (valid) begin
+      case (mode)
+        kls_pkg::DirOwner: cores[core_t'(dir)] = 1'b1;
+        kls_pkg::DirCluster: begin
+          for (int unsigned core = 0; core < Cfg.cores; core++) begin
+            cores[core] = dir[core/Cfg.cluster_cores];
+          end
+        end
+        kls_pkg::DirPool: cores = vector;
+        default: cores = '0;
+      endcase
+    end
+    return cores;
+  endfunction
+
+  // Check the directory steps of the core requests on a present line
+  logic               core_pass;
+  logic               after_valid;
+  kls_pkg::dir_mode_e after_mode;
+  dir_payload_t       after_dir;
+  core_vec_t          named_before;
+  core_vec_t          named_after;
+  core_vec_t          requester_bit;
+
+  assign core_pass = commit && (lookup || complete) && entry.valid &&
+      (s3_q.op.op == kls_pkg::ReqReadShared || s3_q.op.op == kls_pkg::ReqReadUnique ||
+       s3_q.op.op == kls_pkg::ReqCleanUnique || s3_q.op.op == kls_pkg::ReqEvict ||
+       s3_q.op.op == kls_pkg::ReqWriteBack);
+  assign after_valid = entry_write ? entry_next.valid : entry.valid;
+  assign after_mode = entry_write ? entry_next.dir_mode : entry.dir_mode;
+  assign after_dir = entry_write ? entry_next.dir : entry.dir;
+  assign named_before = named_cores(entry.valid, entry.dir_mode, entry.dir, pool_vector);
+  assign named_after = named_cores(
+      after_valid, after_mode, after_dir, pool_write ? pool_write_vector : pool_vector
+  );
+  assign requester_bit = core_vec_t'(1) << s3_q.op.core;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_pass && data_rsp && data_type == kls_pkg::DataShared |->
+      (named_before & ~named_after) == '0 && (named_after & requester_bit) != '0)
+  else $error("kls_tag_decide: shared data for line %h leaves a holder unnamed", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_pass && (data_rsp && data_type != kls_pkg::DataShared ||
+                    comp_rsp && comp_type == kls_pkg::RspComp) |->
+      after_mode == kls_pkg::DirOwner && core_t'(after_dir) == s3_q.op.core)
+  else $error("kls_tag_decide: unique copy of line %h given without an owner pointer", line);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_pass && lookup && entry_write && after_mode == kls_pkg::DirOwner |->
+      (named_before & ~requester_bit) == '0)
+  else
+    $error("kls_tag_decide: owner pointer for line %h written while another core holds it", line);
 `endif
 
 endmodule
