@@ -172,6 +172,11 @@ module kls_pool_credit #(
         outstanding_total,
         held_total
     );
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_total <= Entries - held_total)
+  else
+    $error(
+        "kls_pool_credit: %0d credits for %0d free entries", outstanding_total, Entries - held_total
+    );
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {request_i, return_i, convert_i, free_i}
   ))
