@@ -103,7 +103,7 @@ formal:
 	@mkdir -p $(BUILD_DIR)/formal
 	@rm -f $(BUILD_DIR)/formal/*.result
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || true
-	@python3 $(FORMAL_DIR)/summary.py $(BUILD_DIR)/formal $(FORMAL_PROOFS)
+	@python3 $(FORMAL_DIR)/summary.py $(FORMAL_DIR) $(BUILD_DIR)/formal $(FORMAL_PROOFS)
 
 formal-%:
 	@python3 $(FORMAL_DIR)/prove.py $(FORMAL_DIR)/$*.sby $(BUILD_DIR)/formal

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run one formal proof and record its result"""
+"""Run one formal proof and record its result, which the summary counts"""
 
 import argparse
 import re
@@ -62,6 +62,7 @@ def main():
 
     # Run the job in its own folder
     start = time.monotonic()
+    missing = False
     with open(log_file, "w") as log:
         try:
             subprocess.run(
@@ -75,13 +76,18 @@ def main():
             timed_out = False
         except subprocess.TimeoutExpired:
             timed_out = True
+        except FileNotFoundError:
+            timed_out = False
+            missing = True
     seconds = time.monotonic() - start
 
     # Take the verdict from the status file alone
     status_file = workdir / "status"
     status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
     engine_failed = "returned FAIL" in log_file.read_text()
-    if timed_out:
+    if missing:
+        verdict = "failed (sby not found)"
+    elif timed_out:
         verdict = f"failed (no answer in {args.timeout} s)"
     elif status == "PASS" and proved_text(settings):
         verdict = proved_text(settings)
@@ -95,7 +101,7 @@ def main():
     line = f"formal: {name} {verdict}, {seconds:.0f} s"
     result_file.write_text(line + "\n")
     print(line, flush=True)
-    return 0 if verdict.startswith("proved") else 1
+    return 0
 
 
 if __name__ == "__main__":
