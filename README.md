@@ -53,6 +53,7 @@ The verification has a transaction-level reference model (`dv/model`), a cocotb 
 - `doc/registers.rst` and `sw/include/kls_regs.h`: the register map.
 - `doc/design_review.rst`: faults found in the plan, their fixes and the tests that cover them.
 - `doc/models.rst`: the protocol models.
+- `doc/formal.rst`: the formal proofs, their sizes and what they leave out.
 - `doc/ram_mapping.rst`: how the arrays map to the platform's memory macros.
 - `tools/README.rst`: the tools that run each step, with their versions.
 
@@ -63,11 +64,12 @@ make lint     # Verilator -Wall and slang on both builds
 make elab     # synthesis front end: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests; ends with "N passed, N failed"
 make mutants  # deliberate test bugs on copies of the tree (CI)
+make formal   # formal proofs at small sizes; ends with "formal: N passed, N failed"
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab and test.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs.
 
 ## Measured results
 
@@ -107,7 +109,9 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
 - The combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` carry no assertions of their own.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
-- Every unit now runs at the top level, but the `coverage`, `formal` and `pnr` targets are not written yet, so line and branch coverage, the formal proofs and the layout are not measured.
+- Every unit now runs at the top level, but the `coverage` and `pnr` targets are not written yet, so line and branch coverage and the layout are not measured.
+- The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order, the directory decision and, to a depth of 10 cycles only, the pool credits (`doc/formal.rst`). The ingress buffer, the writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
+- The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
 - A request that holds an entry whose tag becomes uncorrectable is not shown to complete from its tracker's record before the entry is deleted (design review S4); no test covers that case. A read of a line during its background eviction (design review S2) and the suppressed reports of deleted ways and bypassed rows (S5, S6) have no directed test either.
 - The suspect table is fed from the error queue's output, so it does not see a corrected report that the full queue drops, although the specification says every corrected report reaches it (design review S7).
 - `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
