@@ -442,6 +442,50 @@ module kls_ingress #(
       {core_req_valid_i, io_req_valid_i, free_valid_i, retire_valid_i}
   ))
   else $error("kls_ingress: unknown handshake");
+
+  // Keep each partition's buffered requests in arrival order, the core request of a cycle first
+  entry_t queued_q[Partitions][$];
+  logic grant_oldest;
+
+  always_comb begin
+    grant_oldest = 1'b1;
+    if (grant_valid) begin
+      grant_oldest = queued_q[grant_part].size() != 0 && grant_entry === queued_q[grant_part][0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int part = 0; part < Partitions; part++) begin
+        queued_q[part].delete();
+      end
+    end else begin
+      if (grant_valid && queued_q[grant_part].size() != 0) begin
+        void'(queued_q[grant_part].pop_front());
+      end
+      if (core_push) begin
+        queued_q[core_part].push_back(core_entry);
+      end
+      if (io_push) begin
+        queued_q[io_part].push_back(io_entry);
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_oldest)
+  else $error("kls_ingress: grant of partition %0d is not its oldest request", grant_part);
+
+  for (genvar part = 0; part < Partitions; part++) begin : gen_order_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     32'(queue_count_q[part]) == queued_q[part].size())
+    else
+      $error(
+          "kls_ingress: partition %0d counts %0d requests, %0d buffered",
+          part,
+          queue_count_q[part],
+          queued_q[part].size()
+      );
+  end
 `endif
 
 endmodule
