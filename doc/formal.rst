@@ -1,9 +1,9 @@
 Formal proofs
 =============
 
-The formal proofs take one unit at a time at a small size and check, for every input sequence that the environment allows, what random simulation reaches least easily: entries lost, duplicated or reordered in the queues, a request overtaking an earlier one to the same line, a directory entry that forgets a holder, and a victim chosen among deleted ways. Each proof is a SymbiYosys job in ``dv/formal``. Its wrapper instantiates the unit, leaves every input free, describes the legal environment (the cores' requests and acks, the release of credits and pool entries) with assumptions, and states the properties as immediate assertions, which is the form that the proof front end (Yosys with ``read_slang``) accepts. Models that the wrapper keeps, such as the copies that the private caches hold, are plain registers in the wrapper.
+The formal proofs take one unit at a time at a small size and check, for every input sequence that the environment allows, what random simulation reaches least easily: entries lost, duplicated or reordered in the queues, an age order that differs from the admission order, a directory entry that forgets a holder, credits beyond the free pool entries, and a victim chosen among deleted ways. Each proof is a SymbiYosys job in ``dv/formal``. Its wrapper instantiates the unit, leaves every input free, describes the legal environment (the cores' requests and acks, the release of credits and pool entries) with assumptions, and states the properties as immediate assertions, which is the form that the proof front end (Yosys with ``read_slang``) accepts. Models that the wrapper keeps, such as the copies that the private caches hold, are plain registers in the wrapper.
 
-Every proved property is also written as a concurrent assertion at the end of the unit, so that the simulator checks it in every test that instantiates the unit, at the full sizes of both builds. The simulation form keeps its own model in a queue or a table where the proof follows one chosen item, as listed in the table of assertions below.
+Every proved property is also written as a concurrent assertion at the end of the unit (or of the unit that instantiates it, for the directory decision), so that the simulator checks it in every test that instantiates the unit, at the full sizes of both builds. The simulation form keeps its own model in a queue or a table where the proof follows one chosen item, as listed in the table of assertions below.
 
 Running the proofs
 ------------------
@@ -20,7 +20,7 @@ A job whose ``.sby`` file has a ``# known-issue: reason`` line is a failing proo
 
 ``make formal-<job>`` runs one job, for example ``make formal-dir_decide``.
 
-``make formal JOBS=2`` took 4 minutes of wall time and 47 s of processor time on the eight-core machine while other builds loaded it. ``err_queue`` is the longest job.
+``make formal JOBS=2`` took 4 min 38 s of wall time and 60 s of processor time on the eight-core machine while other builds loaded it. ``err_queue`` is the longest job.
 
 The jobs use SymbiYosys 0.68 and Yosys 0.69 with its built-in ``read_slang`` front end, with ABC's PDR and BMC engines and Yices 2.7 for k-induction. They are installed on the project's machines and are not installed by ``.ci/run``.
 
@@ -68,6 +68,11 @@ Sizes are those of the wrapper. A wrapper that needs fewer entries than the smal
      - 2 partitions, 4 pool entries
      - bounded, depth 10
      - With any quotas and any requests, and with credits returned, converted and entries freed only by the partitions that hold them, the credits outstanding never exceed the pool's free count, a conversion always finds an index ready to take and that index is not in use, and the entries held by each partition match the conversions less the frees. This holds for the first 10 cycles after reset only. PDR gave no answer within 600 s with eight entries.
+   * - ``ingress``
+     - ``kls_ingress`` with ``kls_ingress_account`` and ``kls_wdrr``
+     - 2 partitions, 4 entries, 3-bit line addresses
+     - bounded, depth 9
+     - With any requests on both ports, any held partition limits, and any free trackers and retirements, at most one entry more than the buffer holds is in flight. A request with any line, offered once, is admitted once, with its partition, transaction and kind, after exactly the requests of its partition taken before it (a core request before an I/O request of the same cycle), and never before it was taken. This holds for the first 9 cycles after reset only. PDR gave no answer within 600 s.
    * - ``wdrr``
      - ``kls_wdrr``
      - small build (4 partitions), weights 4:2:1:1
@@ -87,6 +92,8 @@ Assertions in simulation
      - A queue of the pushed entries: the count equals its size and the head equals its oldest entry.
    * - ``kls_err_queue``
      - A queue of the reports of every cycle that found slots: ``valid_o`` is high while a taken report waits, the leaving report is one of the oldest cycle's reports, and ``dropped_o`` counts the reports beyond the free slots.
+   * - ``kls_ingress``
+     - A queue per partition of the buffered requests: every grant takes its partition's oldest request with all its fields, and each partition's count equals its queue's size.
    * - ``kls_partition``
      - A valid victim is one-hot, outside ``blocked_i`` and inside the registered way mask.
    * - ``kls_tracker_order``
@@ -103,7 +110,8 @@ What the proofs do not cover
 
 - The proofs hold at the sizes above. The units are written for any size, but a fault that shows only with more entries, sources or ways is not excluded by them.
 - ``dir_decide`` follows a line that stays in the slice, with one request at a time. Misses, fills and victims, I/O requests, line deletion and a pool vector with an uncorrectable error are not modelled. That requests to one line arrive one at a time is the tracker chain's job, and ``tracker_order`` proves only the age order that the chain is built on. The linking of a new tracker behind the youngest tracker of its line is in ``kls_tracker`` and is not proved.
-- The ingress buffer (``kls_ingress``, ``kls_ingress_account``), the writeback buffer (``kls_wb_buffer``), the data buffer's staging and the wake of a sleeper after its resource frees (``kls_tracker``) have no proof. Their simulation assertions are those the units had before.
+- The writeback buffer (``kls_wb_buffer``), the data buffer's staging and the wake of a sleeper after its resource frees (``kls_tracker``) have no proof. Their simulation assertions are those the units had before.
+- ``ingress`` is bounded, and it runs with the unit enabled and initialized, with known opcodes only and with limits that do not change. The error report of a bad opcode is not checked.
 - ``pool`` is bounded, so a loss of credits or entries that needs more than 10 cycles after reset is not excluded. In the proof a conversion takes the pool entry in the same cycle, and the pool's vector reads and writes are tied off.
 - ``wdrr`` has no simulation assertion, because the bound does not hold. No bound on the first grant is proved.
 - The proof front end cannot read ``$onehot``, so the SECDED decoder is replaced by ``dv/formal/kls_formal_secded_dec.sv`` in jobs that load it. Those jobs tie off every read through the decoder.
