@@ -53,6 +53,7 @@ The verification has a transaction-level reference model (`dv/model`), a cocotb 
 - `doc/registers.rst` and `sw/include/kls_regs.h`: the register map.
 - `doc/design_review.rst`: faults found in the plan, their fixes and the tests that cover them.
 - `doc/models.rst`: the protocol models.
+- `doc/formal.rst`: the formal proofs, their sizes and what they leave out.
 - `doc/ram_mapping.rst`: how the arrays map to the platform's memory macros.
 - `tools/README.rst`: the tools that run each step, with their versions.
 
@@ -63,11 +64,12 @@ make lint     # Verilator -Wall and slang on both builds
 make elab     # synthesis front end: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests; ends with "N passed, N failed"
 make mutants  # deliberate test bugs on copies of the tree (CI)
+make formal   # formal proofs at small sizes; ends with "formal: N passed, N failed"
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab and test.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs.
 
 ## Measured results
 
@@ -107,6 +109,8 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The assertions of the combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` check only rules that hold for every input, because their inputs come from unreset state that Verilator starts at random values. Rules about their inputs, such as at most one hit way or at most one pending write of a line, are not checked there.
 - `kls_tracker_order` and `kls_tracker_wb` still write out their own lowest-set-bit function instead of using the library encoder `kls_first_set`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
-- Every unit now runs at the top level, but the `coverage`, `formal` and `pnr` targets are not written yet, so line and branch coverage, the formal proofs and the layout are not measured.
+- Every unit now runs at the top level, but the `coverage` and `pnr` targets are not written yet, so line and branch coverage and the layout are not measured.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
+- The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
+- The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
 - `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
