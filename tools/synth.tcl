@@ -70,11 +70,60 @@ report_memories
 report_cell_usage
 report_design_area
 report_tns -max
-report_checks -path_delay max -path_count 5 -group_path_count 5
+
+# List the worst endpoints, one line each
+set endpoint_count 20000
+set endpoint_file $outdir/$top.endpoints.rpt
+report_checks -path_delay max -format end -group_path_count $endpoint_count > $endpoint_file
+
+# Group the endpoints by register or port, indexes dropped
+set group_worst [dict create]
+set group_order {}
+set handle [open $endpoint_file]
+foreach line [split [read $handle] "\n"] {
+  if {![regexp {^Endpoint (\S+), slack ([^,[:space:]]+)} $line -> endpoint slack]} {
+    continue
+  }
+  set group [regsub {\$[^/]*$} [regsub {/[^/]+$} $endpoint {}] {}]
+  set group [regsub -all {\[[0-9]+\]} $group {}]
+  if {![dict exists $group_worst $group]} {
+    dict set group_worst $group [list $endpoint $slack]
+    lappend group_order $group
+  }
+}
+close $handle
+if {[llength $group_order] == 0} {
+  error "synth: no endpoint in $endpoint_file"
+}
+
+# Report the worst path of each of the ten worst groups
+set group_limit 10
+puts "synth: worst endpoint groups of the $endpoint_count worst endpoints"
+foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
+  lassign [dict get $group_worst $group] endpoint slack
+  puts [format "synth: group %-70s slack %10s at %s" $group $slack $endpoint]
+}
+if {[llength $group_order] < $group_limit} {
+  puts "synth: only [llength $group_order] endpoint groups among the endpoints listed"
+}
+foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
+  set endpoint [lindex [dict get $group_worst $group] 0]
+  set pattern [string map {\[ \\[ \] \\] * \\* ? \\?} $endpoint]
+  set pins [get_pins -quiet $pattern]
+  if {[llength $pins] == 0} {
+    set pins [get_ports -quiet $pattern]
+  }
+  if {[llength $pins] != 1} {
+    error "synth: endpoint $endpoint of group $group is not found"
+  }
+  puts "synth: worst path of group $group"
+  report_checks -path_delay max -to $pins
+}
 
 # Fail on a missed clock
 set slack [worst_slack -max]
 puts "synth: $top worst setup slack $slack ps"
+puts "synth: $top total negative slack [total_negative_slack -max] ps"
 if {$slack < 0} {
   error "synth: $top misses the clock by [expr {-$slack}] ps"
 }
