@@ -451,10 +451,15 @@ Trackers
 
 One tracker of every slice is kept for maintenance. The rest are split the same way as the
 buffer entries: a partition uses its reserved trackers first and then, up to
-``PART_TRACKERS.MAX``, trackers of the shared rest. A partition whose ``RESERVED`` field is 0
-depends on the shared rest alone, so the reserves of all partitions together must leave at
-least one tracker of the shared rest (at most 46 with 48 trackers). Otherwise such a
-partition is never admitted.
+``PART_TRACKERS.MAX``, trackers of the shared rest. A partition takes a shared tracker only
+while it holds fewer trackers than its ``PART_TRACKERS.MAX``, reserved ones included, and a
+shared tracker is free, exactly as ``PART_ENTRIES.MAX`` limits the buffer entries. The
+threshold on free shared buffer entries has no counterpart for trackers, so a partition below
+its maximum can take the last free shared tracker. Trackers are kept free for a partition by
+its own reserve and by the maxima of the other partitions. A partition whose
+``RESERVED`` field is 0 depends on the shared rest alone, so the reserves of all partitions
+together must leave at least one tracker of the shared rest (at most 46 with 48 trackers).
+Otherwise such a partition is never admitted.
 
 Admission order
 ^^^^^^^^^^^^^^^
