@@ -8,7 +8,9 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from env import EXCLUSIVE, PARTITIONS, SHARED, CoreOp, Env, line_in  # noqa: E402
+from env import EXCLUSIVE, PARTITIONS, SHARED, CoreOp, Env, line_in, slice_of  # noqa: E402
+from env.build import INGRESS_ENTRIES, TRACKERS  # noqa: E402
+from env.port import value  # noqa: E402
 from env.streams import Stream  # noqa: E402
 
 RS = CoreOp.READ_SHARED
@@ -18,6 +20,19 @@ TRACE_SEED = 2024
 TRACE_LENGTH = 2000
 TRACE_SETS = 32
 OUTSTANDING = 4
+
+# Contract of the replaying partition, the same in both runs
+# Partition 0 keeps a tracker and a buffer entry for each read that its two cores can have in
+# flight, all of which may go to one slice. The maxima of the streaming partitions add up to what
+# is left beside that reserve, and partition 0 is weighted above them.
+REPLAY_RESERVE = OUTSTANDING * len(TRACE_CORES)
+STREAM_PARTS = (1, 2, 3)
+CONTRACT = {
+    0: dict(reserved_trackers=REPLAY_RESERVE, reserved_entries=REPLAY_RESERVE, weight=4),
+    **{part: dict(max_trackers=(TRACKERS - 1 - REPLAY_RESERVE) // len(STREAM_PARTS),
+                  max_entries=(INGRESS_ENTRIES - REPLAY_RESERVE) // len(STREAM_PARTS), weight=1)
+       for part in STREAM_PARTS},
+}
 
 # Targets of the requirements
 HIT_RATE_DROP = 1.0
@@ -71,6 +86,74 @@ class Replay:
         self.env.cycle_hooks.remove(self.step)
 
 
+class Phases:
+    """Splits the slice latency of partition 0's reads at their grant, admission and first pass."""
+
+    NAMES = ("ingress queue", "admission stage", "admission to first pass", "first pass to data")
+
+    def __init__(self, env):
+        self.env = env
+        self.probes = []
+        for slice_index in (0, 1):
+            top = env.dut.u_dut.u_llc.g_slice[slice_index].u_slice
+            order = top.u_core.u_tracker.u_order
+            self.probes.append(dict(grant=top.u_ingress.grant, admit=top.u_ingress.admit_valid_o,
+                                    tracker=top.u_ingress.free_tracker_i, mask=order.issue_mask_o,
+                                    take_new=order.take_new))
+        self.last_grant = [None, None]
+        self.pending = [{}, {}]
+        self.admitted = [{}, {}]
+        env.cycle_hooks.append(self.step)
+
+    def step(self):
+        cycle = self.env.cycle
+        for slice_index, probe in enumerate(self.probes):
+            grant = value(probe["grant"])
+            tracker = probe_bit(value(probe["mask"]))
+            if tracker is not None and value(probe["take_new"]):
+                if tracker in self.pending[slice_index]:
+                    record = self.pending[slice_index].pop(tracker)
+                    self.admitted[slice_index].setdefault(tracker, []).append(record + (cycle,))
+            if value(probe["admit"]) and self.last_grant[slice_index] is not None:
+                part, granted = self.last_grant[slice_index]
+                if part == 0:
+                    self.pending[slice_index][value(probe["tracker"])] = (granted, cycle)
+                self.last_grant[slice_index] = None
+            if grant:
+                self.last_grant[slice_index] = ((grant & -grant).bit_length() - 1, cycle)
+
+    def stop(self):
+        self.env.cycle_hooks.remove(self.step)
+
+    def report(self, label, port_txns):
+        """Log the mean of each phase over the reads that a record matches."""
+        sums = [0] * len(self.NAMES)
+        matched = 0
+        for port_txn, slice_index in port_txns:
+            records = self.admitted[slice_index].get(port_txn.tracker, [])
+            record = next((record for record in records
+                           if port_txn.accepted <= record[0] and record[2] <= port_txn.data_sent), None)
+            if record is None:
+                continue
+            granted, admitted, first_pass = record
+            marks = (port_txn.accepted, granted, admitted, first_pass, port_txn.data_sent)
+            for index in range(len(self.NAMES)):
+                sums[index] += marks[index + 1] - marks[index]
+            matched += 1
+        self.env.check(matched >= 0.9 * len(port_txns), f"{label}: only {matched} of {len(port_txns)} reads "
+                                                        f"matched their admission and first pass")
+        self.env.log.info("FIGURE isolation %s: %s over %d reads", label,
+                          ", ".join(f"{name} {total / max(1, matched):.2f}" for name, total in zip(self.NAMES, sums)),
+                          matched)
+
+
+def probe_bit(vector):
+    """Index of the single set bit of a one-hot vector, or None."""
+    if not vector:
+        return None
+    return vector.bit_length() - 1
+
+
 async def hit_counts(env):
     hits = misses = 0
     for slice_index in (0, 1):
@@ -84,18 +167,22 @@ async def measure(env, first_set, label):
     lines = trace_lines(first_set)
     env.prefill(lines)
     before = await hit_counts(env)
+    phases = Phases(env)
     replay = Replay(env, lines, trace_order())
     await env.until(replay.done, 60000, f"the {label} replay")
     replay.stop()
+    phases.stop()
     after = await hit_counts(env)
     hits = after[0] - before[0]
     misses = after[1] - before[1]
     mine = {id(txn) for txn in replay.txns}
-    latencies = [latency for part, latency, port_txn in env.latencies
-                 if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
+    answered = [(latency, port_txn) for part, latency, port_txn in env.latencies
+                if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
+    latencies = [latency for latency, _ in answered]
     env.check(hits + misses == TRACE_LENGTH, f"{label}: HITS and MISSES of partition 0 rose by {hits} and "
                                              f"{misses}, the trace has {TRACE_LENGTH} reads")
     env.check(len(latencies) == TRACE_LENGTH, f"{label}: {len(latencies)} data responses for {TRACE_LENGTH} reads")
+    phases.report(label, [(port_txn, slice_of(port_txn.line)) for _, port_txn in answered])
     rate = 100.0 * hits / max(1, hits + misses)
     mean = sum(latencies) / max(1, len(latencies))
     env.log.info("FIGURE isolation %s: hit rate %.2f%% (%d hits, %d misses), mean slice latency %.2f cycles",
@@ -113,7 +200,7 @@ async def isolation(dut):
 
     async def configure():
         for part in range(PARTITIONS):
-            await env.regs.set_partition(part, way_mask=WAY_MASKS[part], stash_quota=2)
+            await env.regs.set_partition(part, way_mask=WAY_MASKS[part], stash_quota=2, **CONTRACT.get(part, {}))
 
     await env.bring_up(configure)
     await env.io.wait_open()

@@ -81,15 +81,23 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 | Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
-| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.83 and 24.52 cycles (+45.7%), missed | `make test` (`top_isolation`) |
+| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −111 ps (5.70 M cells, see Known issues) | `make synth` |
+
+The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
+
+| Partition | `PART_TRACKERS.RESERVED` | `PART_TRACKERS.MAX` | `PART_ENTRIES.RESERVED` | `PART_ENTRIES.MAX` | `PART_WEIGHT` |
+|---|---|---|---|---|---|
+| 0 (replay) | 8 | 40 | 8 | 32 | 4 |
+| 1 to 3 (streaming) | 2 | 13 | 2 | 18 | 1 |
+
+Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The directed cases of `top_io_smoke` drive the I/O pins with their own sender and replace the reference model's calls with a recorder, so they check only against values they wrote.
-- `top_isolation` misses the latency target after two attempts (design review row 12). The better attempt moved the first pass of an I/O request among the tracker passes. Beside the streaming partitions the wait from acceptance to admission rises from 2.0 to 9.0 cycles a read, and admission to the first pipeline pass from 3.5 to 4.1. The replaying partition keeps four reads in flight in each slice, but `PART_TRACKERS.RESERVED` is 2 at reset, and the other partitions hold every shared tracker, as the tracker rules allow. Its third and fourth reads therefore wait for one of its own trackers to retire or for a freed shared tracker that it wins in the round robin. The specification does not say whether the shared trackers are offered under the same threshold as the shared buffer entries, which would change this figure. The test was not rerun with a larger tracker reserve for the replaying partition.
 - A stash whose set count S2 takes while a stash fill of the same set leaves its tracker can count that line twice for one cycle, so the stash goes to memory although the set had room. A pass whose set the pass ahead wrote is retried.
 - A bad core write-data line and a bad I/O write beat in the same cycle give one `ErrBadWriteData` report.
 - The I/O response unit sends one message at a time and picks the lowest-numbered tracker of a kind, so under a steady flood of I/O reads a high-numbered tracker can wait long for its beats.
