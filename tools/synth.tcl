@@ -60,6 +60,11 @@ if {[info exists ::env(SYNTH_PARAMS)]} {
 read_filelist $filelist
 read_rtl -top $top {*}$parameters {*}$options {*}$sources
 set_reset_inputs rst_ni
+
+# Build each kept module once for all its places
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP_MODULES)
+}
 link_design $top
 read_sdc $sdc
 
@@ -70,6 +75,9 @@ report_memories
 report_cell_usage
 report_design_area
 report_tns -max
+set slack [worst_slack -max]
+puts "synth: $top worst setup slack $slack ps"
+puts "synth: $top total negative slack [total_negative_slack -max] ps"
 
 # List the worst endpoints, one line each
 set endpoint_count 20000
@@ -121,9 +129,6 @@ foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
 }
 
 # Fail on a missed clock
-set slack [worst_slack -max]
-puts "synth: $top worst setup slack $slack ps"
-puts "synth: $top total negative slack [total_negative_slack -max] ps"
 if {$slack < 0} {
   error "synth: $top misses the clock by [expr {-$slack}] ps"
 }

@@ -23,6 +23,7 @@ synth_cmd = \
   SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
   SYNTH_DONT_USE="$(SYN_DONT_USE)" \
   SYNTH_THREADS=$(JOBS) \
+  SYNTH_KEEP_MODULES="$(SYN_KEEP_MODULES)" \
   $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # Equivalence checker and router, for the layout flow
