@@ -104,6 +104,10 @@ model:
 endif
 
 # Full-build synthesis, outside CI
+# The slices are kept as modules and built once, because the flat build of eight slices ran out
+# of memory.
+SYN_KEEP_MODULES := kls_slice
+
 synth: check-build-full
 	@mkdir -p $(BUILD_DIR)/synth
 	@echo "synth: kls_llc_full, log in $(BUILD_DIR)/synth/kls_llc_full.log"
