@@ -114,6 +114,7 @@ foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
 if {[llength $group_order] < $group_limit} {
   puts "synth: only [llength $group_order] endpoint groups among the endpoints listed"
 }
+set group_pins {}
 foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
   set endpoint [lindex [dict get $group_worst $group] 0]
   set pattern [string map {\[ \\[ \] \\] * \\* ? \\?} $endpoint]
@@ -124,9 +125,12 @@ foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
   if {[llength $pins] != 1} {
     error "synth: endpoint $endpoint of group $group is not found"
   }
-  puts "synth: worst path of group $group"
-  report_checks -path_delay max -to $pins
+  lappend group_pins {*}$pins
 }
+
+# Time the groups in one report
+puts "synth: worst paths of the [llength $group_pins] groups, worst first"
+report_checks -path_delay max -to $group_pins -group_path_count [llength $group_pins]
 
 # Fail on a missed clock
 if {$slack < 0} {
