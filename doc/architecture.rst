@@ -176,7 +176,7 @@ A read that misses and finds its line still in a writeback entry takes the data 
 
 A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory. The lookup pass reports the read as an EvNoAlloc at S4.
 
-``kls_wb_bound`` keeps the limits of four such entries per partition and seven in all. It marks each entry that a no-allocate unique read reserves at S3, with the partition, and releases the mark when the writeback buffer shows the entry free again. Its full flags are registered and include the reservation of the cycle before, so two passes in consecutive cycles never both take the last entry. A pass that meets a limit sleeps as if no entry were free, but with its own sleep reason. The trackers that sleep for that reason wake when an entry of their partition frees, or when any marked entry frees while all seven were taken. They do not take the wake-ups of the shared entries, so a flooding partition does not keep the other partitions' passes out of S0.
+``kls_wb_bound`` keeps the limits of four such entries per partition and seven in all. It marks each entry that a no-allocate unique read reserves at S3, with the partition, and releases the mark when the writeback buffer shows the entry free again. It keeps the count of marked entries of each partition, and the total, in registers that the one reservation and the releases of each cycle step, and compares the registered counts with the limits. The flags therefore include the reservation of the cycle before, so two passes in consecutive cycles never both take the last entry, and no sum over the entries lies on the path from the S3 decision. A pass that meets a limit sleeps as if no entry were free, but with its own sleep reason. The trackers that sleep for that reason wake when an entry of their partition frees, or when any marked entry frees while all seven were taken. They do not take the wake-ups of the shared entries, so a flooding partition does not keep the other partitions' passes out of S0.
 
 Hazards
 -------
