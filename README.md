@@ -91,7 +91,7 @@ The isolation figure is measured with the same partition contract in both runs. 
 | 0 (replay) | 8 | 40 | 8 | 32 | 4 |
 | 1 to 3 (streaming) | 2 | 13 | 2 | 18 | 1 |
 
-Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
+Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data. These figures come from the tree before the data buffer. The same test on this tree merged with the data buffer (`dbuf` at 3a85065) gave a hit rate of 96.80% in both runs and a mean slice latency of 16.93 and 19.22 cycles (+13.5%), with 3.91 (2.56) cycles from admission to the first pass and 13.21 (12.37) from the first pass to the data.
 
 The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the data buffer was integrated. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
 
