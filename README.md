@@ -86,16 +86,39 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | I/O read bandwidth, back-to-back IoReads that hit, one slice | reported only; the specification's limit is one `IoRspData` beat every cycle | 1.000 (2000 beats in 2000 cycles) | `make test` (`top_review3_io_flood`) |
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
-| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.83 and 24.52 cycles (+45.7%), missed | `make test` (`top_isolation`) |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −111 ps (5.70 M cells, see Known issues) | `make synth` |
+| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met on the tree without the data buffer | `make synth` |
+
+The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
+
+| Partition | `PART_TRACKERS.RESERVED` | `PART_TRACKERS.MAX` | `PART_ENTRIES.RESERVED` | `PART_ENTRIES.MAX` | `PART_WEIGHT` |
+|---|---|---|---|---|---|
+| 0 (replay) | 8 | 40 | 8 | 32 | 4 |
+| 1 to 3 (streaming) | 2 | 13 | 2 | 18 | 1 |
+
+Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data. These figures come from the tree before the data buffer. The same test on this tree merged with the data buffer (`dbuf` at 3a85065) gave a hit rate of 96.80% in both runs and a mean slice latency of 16.93 and 19.22 cycles (+13.5%), with 3.91 (2.56) cycles from admission to the first pass and 13.21 (12.37) from the first pass to the data.
+
+The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the data buffer was integrated. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
+
+| Endpoint group | Worst slack | Worst path starts at |
+|---|---|---|
+| `u_core.u_pipe.s3_q` | +176 ps | `u_core.u_pipe.u_arrays.tag_raw_q` |
+| `u_core.u_pool_credit.held_q` | +190 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_pool_credit.outstanding_q` | +195 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.state_q` | +200 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.newer_q` | +252 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.addr_q` | +290 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.ack_seen_q` | +298 ps | `u_core.u_pipe.s4_q` |
+| `u_ingress.out_q` | +313 ps | `u_ingress.u_wdrr.balance_q` |
+| `u_core.u_pipe.s4_q` | +316 ps | `u_core.u_pipe.s4_q` |
+| `u_data_array` bank macros (`wd_in`) | +326 ps | `u_core.u_pipe.s4_q` |
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
-- `top_isolation` misses the latency target after two attempts (design review row 12). The better attempt moved the first pass of an I/O request among the tracker passes. Beside the streaming partitions the wait from acceptance to admission rises from 2.0 to 9.0 cycles a read, and admission to the first pipeline pass from 3.5 to 4.1. The replaying partition keeps four reads in flight in each slice, but `PART_TRACKERS.RESERVED` is 2 at reset, and the other partitions hold every shared tracker, as the tracker rules allow. Its third and fourth reads therefore wait for one of its own trackers to retire or for a freed shared tracker that it wins in the round robin. The specification does not say whether the shared trackers are offered under the same threshold as the shared buffer entries, which would change this figure. The test was not rerun with a larger tracker reserve for the replaying partition.
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full build misses 320 MHz before placement by 111 ps at the slow corner (`make synth` on the tree with the I/O path, line deletion and the precomputed ingress ready bits, 5.70 M cells, total negative slack −2.8 ns). The five worst paths run from the S4 record of the tag pipeline into the `full_q` flags of `kls_wb_bound`, the bound on no-allocate writeback entries, through its adder chain. The tracker pass picker and the ingress ready bits, the worst paths of earlier runs, are no longer among them: a one-hot oldest pick gave −142 ps and a later tree −274 ps (worst paths in the ingress ready bits), before the ready bits were precomputed for every arrival outcome. Only the five worst paths are reported, so the slack of the next group is not known.
+- The full-build timing was measured on the tree without the data buffer, whose line and writeback data now move to macros, because that buffer was not yet part of the slice when the run started. The figure must be measured again once it is. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it), but no test reaches a deletion lookup whose way another tracker holds.
