@@ -82,4 +82,4 @@ sim-cocotb-verilator:
 	@mkdir -p $(OUTDIR)
 	@rm -f $(OUTDIR)/results.xml
 	@$(if $(SIM_BUILD_DIR),,$(TB_VERILATOR_BUILD) > $(OUTDIR)/build.log 2>&1 || { tail -n 40 $(OUTDIR)/build.log; exit 1; })
-	@$(TB_COCOTB_ENV) $(TB_VERILATOR_DIR)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+2
+	@$(TB_COCOTB_ENV) $(TB_VERILATOR_DIR)/obj/Vtop +verilator+seed+$(SEED) +verilator+rand+reset+2 $(VERILATOR_PLUSARGS)
