@@ -19,7 +19,7 @@ include syn/asap7.mk
 include tools/tools.mk
 include tools/cocotb.mk
 
-.PHONY: all lint lint-lib elab test model synth clean sim-sv sim-sv-verilator py-test mutants \
+.PHONY: all lint lint-lib elab test coverage model synth clean sim-sv sim-sv-verilator py-test mutants \
   sim-sv-build sim-sv-verilator-build
 
 all: lint elab test
@@ -63,6 +63,23 @@ elab-build-%: check-build-%
 test:
 	@python3 dv/run_tests.py --jobs $(JOBS)
 
+# Line, branch and cover-point coverage of the small build under Verilator
+# Each run writes its own coverage file, because every run starts in the top folder.
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_LIST := dv/coverage.list
+COVERAGE_OPTIONS := --coverage-line --coverage-user
+VERILATOR_PLUSARGS ?= $(if $(VERILATOR_COVERAGE),+verilator+coverage+file+$(OUTDIR)/coverage.dat)
+
+# A failed run still leaves the others' figures in the report, and fails the target there.
+coverage:
+	@rm -rf $(COVERAGE_DIR)
+	@status=0; \
+	python3 dv/run_tests.py --list $(COVERAGE_LIST) --jobs $(JOBS) --out $(COVERAGE_DIR) \
+	  --make-var "VERILATOR_COVERAGE=$(COVERAGE_OPTIONS)" || status=1; \
+	python3 dv/cover/report.py --list $(COVERAGE_LIST) --runs $(COVERAGE_DIR) \
+	  --exclusions dv/cover/exclusions.txt --plan doc/testplan.rst --minimum 90 || status=1; \
+	exit $$status
+
 # One test, as the test runner calls it
 sim-sv:
 	@$(SIM_SV_CMD)
@@ -70,9 +87,9 @@ sim-sv:
 sim-sv-verilator:
 	@verilator --binary --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
 	  -j $(VERILATOR_JOBS) $(VERILATOR_CXX_OPT) -f $(MACRO_MODELS_F) -f $(FILELIST) --top-module $(TOP) \
-	  --Mdir $(OUTDIR)/obj -o sim > $(OUTDIR)/build.log 2>&1 \
+	  $(VERILATOR_COVERAGE) --Mdir $(OUTDIR)/obj -o sim > $(OUTDIR)/build.log 2>&1 \
 	  || { cat $(OUTDIR)/build.log; exit 1; }
-	@$(OUTDIR)/obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2
+	@$(OUTDIR)/obj/sim +verilator+seed+$(SEED) +verilator+rand+reset+2 $(VERILATOR_PLUSARGS)
 
 py-test:
 	@python3 -m pytest -q -p no:cacheprovider $(FILELIST)

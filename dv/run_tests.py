@@ -36,8 +36,14 @@ BUILD_TARGETS = {
 }
 DEFAULT_TIMEOUT = 900
 
-# Seconds each test and shared build took at its last run here, for the order of the next run
-TIMES_FILE = ROOT / "build" / "test-times.tsv"
+# Output folder of a run, and make variables added to every build and test command
+OUT_DIR = ROOT / "build"
+MAKE_VARS = []
+
+
+def times_file():
+    """Seconds each test and shared build took at its last run here, for the order of the next run."""
+    return OUT_DIR / "test-times.tsv"
 
 
 @dataclass
@@ -177,7 +183,7 @@ def plan_builds(tests):
             builds[key].timeout = max(builds[key].timeout, timeout)
             continue
         digest = hashlib.sha1("\0".join(key).encode()).hexdigest()[:8]
-        folder = ROOT / "build" / "sim" / f"{test.top}-{test.kind}-{digest}"
+        folder = OUT_DIR / "sim" / f"{test.top}-{test.kind}-{digest}"
         builds[key] = Build(test.kind, test.files, test.top, test.seed, folder, timeout)
     return builds
 
@@ -234,7 +240,7 @@ def run_build(build, make):
             f"TOP={build.top}",
             f"SEED={build.seed}",
             f"SIM_BUILD_DIR={build.folder.relative_to(ROOT)}",
-        ]
+        ] + MAKE_VARS
         start = time.monotonic()
         try:
             code = run_command(command, build.log, build.timeout)
@@ -255,7 +261,7 @@ def run_build(build, make):
 
 def run_test(test, make, build=None):
     """Run one test through its make target and judge it."""
-    outdir = ROOT / "build" / "test" / test.name
+    outdir = OUT_DIR / "test" / test.name
     shutil.rmtree(outdir, ignore_errors=True)
     outdir.mkdir(parents=True)
     log = outdir / "run.log"
@@ -271,7 +277,7 @@ def run_test(test, make, build=None):
         f"TOP={test.top}",
         f"SEED={test.seed}",
         f"OUTDIR={outdir.relative_to(ROOT)}",
-    ]
+    ] + MAKE_VARS
     if build is not None:
         command.append(f"SIM_BUILD_DIR={build.folder.relative_to(ROOT)}")
     if test.kind in COCOTB_KINDS:
@@ -299,7 +305,7 @@ def guarded(function, test, *args):
     try:
         return function(test, *args)
     except Exception as error:  # noqa: BLE001
-        log = ROOT / "build" / "test" / test.name / "run.log"
+        log = OUT_DIR / "test" / test.name / "run.log"
         return Result(test, False, f"runner error: {error!r}", 0.0, log)
 
 
@@ -308,7 +314,23 @@ def main():
     parser.add_argument("--list", type=Path, default=ROOT / "dv" / "tests.list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--filter", default="*", help="glob over test names")
+    parser.add_argument("--out", type=Path, default=ROOT / "build", help="folder under the tree for builds and logs")
+    parser.add_argument("--make-var", action="append", default=[], metavar="NAME=VALUE",
+                        help="make variable for every build and test, may repeat")
     args = parser.parse_args()
+
+    global OUT_DIR
+    OUT_DIR = args.out.resolve()
+    if not OUT_DIR.is_relative_to(ROOT):
+        print(f"error: --out {args.out} is outside the tree")
+        print("0 passed, 1 failed")
+        return 1
+    for setting in args.make_var:
+        if "=" not in setting:
+            print(f"error: --make-var '{setting}' is not NAME=VALUE")
+            print("0 passed, 1 failed")
+            return 1
+    MAKE_VARS.extend(args.make_var)
 
     tests, errors = parse_list(args.list)
     for error in errors:
@@ -324,7 +346,7 @@ def main():
     total = len(tests)
     results = []
     builds = plan_builds(tests)
-    times = read_times(TIMES_FILE)
+    times = read_times(times_file())
 
     # Start the longest tests first, so that the last to finish are short ones
     order = sorted(tests, key=lambda test: -expected_seconds(test, builds.get(build_key(test)), times))
@@ -345,7 +367,7 @@ def main():
     wall = time.monotonic() - start
 
     # Record this run's times for the next order, over what other runs wrote meanwhile
-    times = read_times(TIMES_FILE)
+    times = read_times(times_file())
     for result in results:
         if result.seconds > 0:
             times[result.test.name] = result.seconds
@@ -353,7 +375,7 @@ def main():
         if build.done and build.passed:
             times[build_name(build)] = build.seconds
     try:
-        write_times(TIMES_FILE, times)
+        write_times(times_file(), times)
     except OSError as error:
         print(f"warning: test times not recorded ({error})")
 
