@@ -11,27 +11,28 @@ module kls_cover_decide #(
     input part_cfg_t part_cfg_i[Cfg.partitions],
 
     // Pass in S3
-    input logic                                 valid_i,
-    input logic                                 lookup_i,
-    input logic                                 commit_i,
-    input kls_core_pkg::outcome_e               outcome_i,
-    input kls_core_pkg::sleep_e                 sleep_i,
-    input kls_pkg::req_op_e                     op_i,
-    input logic [kls_pkg::part_width(Cfg)-1:0] part_i,
-    input logic [kls_pkg::part_width(Cfg)-1:0] alloc_part_i,
+    input logic                                                  valid_i,
+    input logic                                                  lookup_i,
+    input logic                                                  commit_i,
+    input kls_core_pkg::outcome_e                                outcome_i,
+    input kls_core_pkg::sleep_e                                  sleep_i,
+    input kls_pkg::req_op_e                                      op_i,
+    input logic                   [kls_pkg::part_width(Cfg)-1:0] part_i,
+    input logic                   [kls_pkg::part_width(Cfg)-1:0] alloc_part_i,
 
     // Entry the pass works on, and its new value
-    input logic                                hit_i,
-    input logic [ kls_pkg::way_width(Cfg)-1:0] hit_way_i,
-    input logic                                entry_valid_i,
-    input logic                                entry_dirty_i,
-    input logic [kls_pkg::part_width(Cfg)-1:0] entry_part_i,
-    input kls_pkg::dir_mode_e                  entry_mode_i,
-    input logic                                entry_write_i,
-    input kls_pkg::dir_mode_e                  next_mode_i,
-    input logic [               Cfg.ways-1:0]  deleted_i,
-    input logic                                delete_hit_i,
-    input logic                                delete_retry_i,
+    input logic                                              hit_i,
+    input logic               [ kls_pkg::way_width(Cfg)-1:0] hit_way_i,
+    input logic                                              entry_valid_i,
+    input logic                                              entry_dirty_i,
+    input logic               [kls_pkg::part_width(Cfg)-1:0] entry_part_i,
+    input kls_pkg::dir_mode_e                                entry_mode_i,
+    input logic                                              entry_write_i,
+    input kls_pkg::dir_mode_e                                next_mode_i,
+    input logic               [                Cfg.ways-1:0] deleted_i,
+    input logic                                              delete_hit_i,
+    input logic                                              delete_retry_i,
+    input logic                                              snoop_i,
 
     // Victim of an allocating lookup
     input logic                                victim_valid_i,
@@ -47,9 +48,9 @@ module kls_cover_decide #(
   assign state = (hit_i && entry_valid_i) ? entry_mode_i : kls_pkg::DirNone;
   assign found = commit_i && lookup_i;
 
-`define KLS_COVER(name, expr) \
+  `define KLS_COVER(name, expr) \
   name: cover property (@(posedge clk_i) disable iff (!rst_ni) (expr));
-`define KLS_COVER_OP(prefix, op) \
+  `define KLS_COVER_OP(prefix, op) \
   `KLS_COVER(prefix``_invalid, found && op_i == op && state == kls_pkg::DirNone) \
   `KLS_COVER(prefix``_owner, found && op_i == op && state == kls_pkg::DirOwner) \
   `KLS_COVER(prefix``_cluster, found && op_i == op && state == kls_pkg::DirCluster) \
@@ -86,24 +87,49 @@ module kls_cover_decide #(
   `KLS_COVER(sleep_wb_bound, asleep && sleep_i == kls_core_pkg::SlpWbBound)
 
   // Sharing that falls back to the cluster vector inside the line's own partition
-  `KLS_COVER(pool_fallback, commit_i && op_i == kls_pkg::ReqReadShared && entry_valid_i &&
-             entry_mode_i == kls_pkg::DirOwner && entry_write_i &&
-             next_mode_i == kls_pkg::DirCluster && entry_part_i == part_i)
+  logic fallback;
+
+  assign fallback = commit_i && op_i == kls_pkg::ReqReadShared && entry_valid_i &&
+      entry_mode_i == kls_pkg::DirOwner && entry_write_i && next_mode_i == kls_pkg::DirCluster &&
+      entry_part_i == part_i;
+
+  `KLS_COVER(pool_fallback, fallback)
 
   // Stash into a set whose target ways are all deleted
-  `KLS_COVER(stash_target_ways_deleted, found && op_i == kls_pkg::ReqIoWrite && !hit_i &&
-             (part_cfg_i[alloc_part_i].way_mask & ~deleted_i) == '0)
+  logic stash_blocked;
+
+  assign stash_blocked = found && op_i == kls_pkg::ReqIoWrite && !hit_i &&
+      (part_cfg_i[alloc_part_i].way_mask & ~deleted_i) == '0;
+
+  `KLS_COVER(stash_target_ways_deleted, stash_blocked)
 
   // Dirty lines outside a shrunk way mask
-  `KLS_COVER(dirty_hit_outside_mask, found && hit_i && entry_valid_i && entry_dirty_i &&
-             !part_cfg_i[entry_part_i].way_mask[hit_way_i])
-  `KLS_COVER(dirty_victim_outside_mask, found && victim_valid_i && victim_dirty_i &&
-             !part_cfg_i[victim_part_i].way_mask[victim_way_i])
+  logic dirty_hit_outside;
+  logic dirty_victim_outside;
+
+  assign dirty_hit_outside = found && hit_i && entry_valid_i && entry_dirty_i &&
+      !part_cfg_i[entry_part_i].way_mask[hit_way_i];
+  assign dirty_victim_outside = found && victim_valid_i && victim_dirty_i &&
+      !part_cfg_i[victim_part_i].way_mask[victim_way_i];
+
+  `KLS_COVER(dirty_hit_outside_mask, dirty_hit_outside)
+  `KLS_COVER(dirty_victim_outside_mask, dirty_victim_outside)
 
   // Deletion of a way that another tracker holds
-  `KLS_COVER(delete_held_way, valid_i && delete_retry_i)
+  logic delete_held;
 
-`undef KLS_COVER_OP
-`undef KLS_COVER
+  assign delete_held = valid_i && delete_retry_i;
+
+  `KLS_COVER(delete_held_way, delete_held)
+
+  // Upgrades of pool lines, which the slice's cover module follows until their acks are in
+  logic unique_op;
+  logic upgrade_start;
+
+  assign unique_op = op_i == kls_pkg::ReqReadUnique || op_i == kls_pkg::ReqCleanUnique;
+  assign upgrade_start = found && unique_op && state == kls_pkg::DirPool && snoop_i;
+
+  `undef KLS_COVER_OP
+  `undef KLS_COVER
 
 endmodule

@@ -8,29 +8,29 @@ module kls_cover_slice #(
     input logic clk_i,
     input logic rst_ni,
 
-    input part_cfg_t part_cfg_i[Cfg.partitions],
+    input part_cfg_t part_cfg_i [Cfg.partitions],
     input logic      init_done_i,
 
     // Request ports
-    input logic                                core_req_valid_i,
-    input logic [          Cfg.partitions-1:0] core_req_ready_i,
-    input logic [kls_pkg::part_width(Cfg)-1:0] core_req_part_i,
-    input kls_pkg::core_op_e                   core_req_op_i,
-    input logic                                io_req_valid_i,
-    input logic [          Cfg.partitions-1:0] io_req_ready_i,
-    input logic [kls_pkg::part_width(Cfg)-1:0] io_req_part_i,
-    input logic                                core_data_valid_i,
-    input logic                                io_rsp_valid_i,
-    input logic                                snp_valid_i,
-    input logic                                axi_ar_valid_i,
-    input logic                                axi_ar_ready_i,
-    input logic                                axi_r_valid_i,
-    input logic                                axi_r_ready_i,
-    input logic                                axi_r_last_i,
-    input logic                                axi_aw_valid_i,
-    input logic                                axi_aw_ready_i,
-    input logic                                axi_b_valid_i,
-    input logic                                axi_b_ready_i,
+    input logic                                             core_req_valid_i,
+    input logic              [          Cfg.partitions-1:0] core_req_ready_i,
+    input logic              [kls_pkg::part_width(Cfg)-1:0] core_req_part_i,
+    input kls_pkg::core_op_e                                core_req_op_i,
+    input logic                                             io_req_valid_i,
+    input logic              [          Cfg.partitions-1:0] io_req_ready_i,
+    input logic              [kls_pkg::part_width(Cfg)-1:0] io_req_part_i,
+    input logic                                             core_data_valid_i,
+    input logic                                             io_rsp_valid_i,
+    input logic                                             snp_valid_i,
+    input logic                                             axi_ar_valid_i,
+    input logic                                             axi_ar_ready_i,
+    input logic                                             axi_r_valid_i,
+    input logic                                             axi_r_ready_i,
+    input logic                                             axi_r_last_i,
+    input logic                                             axi_aw_valid_i,
+    input logic                                             axi_aw_ready_i,
+    input logic                                             axi_b_valid_i,
+    input logic                                             axi_b_ready_i,
 
     // Errors on the event port
     input logic          event_valid_i,
@@ -60,7 +60,7 @@ module kls_cover_slice #(
     input logic [kls_pkg::tracker_width(Cfg)-1:0] upgrade_tracker_i,
     input logic                                   acks_done_valid_i,
     input logic [kls_pkg::tracker_width(Cfg)-1:0] acks_done_tracker_i,
-    input logic [               Cfg.partitions-1:0] pool_available_i,
+    input logic [             Cfg.partitions-1:0] pool_available_i,
     input logic                                   pool_fallback_i,
 
     // Deletions that meet a held way
@@ -68,7 +68,7 @@ module kls_cover_slice #(
     input logic [Cfg.cores-1:0] acks_pending_i[Cfg.trackers]
 );
 
-`define KLS_COVER(name, expr) \
+  `define KLS_COVER(name, expr) \
   name: cover property (@(posedge clk_i) disable iff (!rst_ni) (expr));
 
   // Error codes
@@ -163,7 +163,7 @@ module kls_cover_slice #(
 
   `KLS_COVER(writeback_flood_no_reserve, wb_flood)
 
-`undef KLS_COVER
+  `undef KLS_COVER
 
   // Reset in traffic, then an access in the first open cycle
   // These flops keep their value through reset on purpose, to link the traffic before a reset
@@ -210,24 +210,27 @@ module kls_cover_slice #(
       end
     end else begin
       core_opened <= 1'b0;
-      io_opened <= 1'b0;
-      reads_open <= '0;
+      io_opened   <= 1'b0;
+      reads_open  <= '0;
       writes_open <= '0;
       if (reset_edge) begin
         core_reset_seen <= core_recent != '0;
-        io_reset_seen <= io_recent != '0;
+        io_reset_seen   <= io_recent != '0;
       end
     end
   end
 
-  reset_in_core_traffic: cover property (@(posedge clk_i) reset_edge && core_recent != '0);
-  reset_in_io_traffic: cover property (@(posedge clk_i) reset_edge && io_recent != '0);
-  reset_in_memory_traffic: cover property (@(posedge clk_i)
-      reset_edge && (reads_open != '0 || writes_open != '0));
-  reset_during_init: cover property (@(posedge clk_i) reset_edge && !init_done_before);
-  core_access_first_cycle_after_reset: cover property (@(posedge clk_i)
-      rst_ni && core_reset_seen && !core_opened && core_transfer);
-  io_access_first_cycle_after_reset: cover property (@(posedge clk_i)
-      rst_ni && io_reset_seen && !io_opened && io_transfer);
+  reset_in_core_traffic :
+  cover property (@(posedge clk_i) reset_edge && core_recent != '0);
+  reset_in_io_traffic :
+  cover property (@(posedge clk_i) reset_edge && io_recent != '0);
+  reset_in_memory_traffic :
+  cover property (@(posedge clk_i) reset_edge && (reads_open != '0 || writes_open != '0));
+  reset_during_init :
+  cover property (@(posedge clk_i) reset_edge && !init_done_before);
+  core_access_first_cycle_after_reset :
+  cover property (@(posedge clk_i) rst_ni && core_reset_seen && !core_opened && core_transfer);
+  io_access_first_cycle_after_reset :
+  cover property (@(posedge clk_i) rst_ni && io_reset_seen && !io_opened && io_transfer);
 
 endmodule
