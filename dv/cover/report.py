@@ -199,6 +199,12 @@ def main():
             files = [path for path in files if path.is_file()]
         if not files:
             raise ReportError("no run left a coverage file")
+        # Check every file, because the merge tool passes over lines that it cannot read
+        for path in files:
+            if not path.read_text(errors="replace").startswith("# SystemC::Coverage-3"):
+                raise ReportError(f"{path} is not a Verilator coverage file")
+            if sum(1 for _ in read_points(path)) == 0:
+                raise ReportError(f"{path} holds no coverage point")
         merged = args.runs / "merged.dat"
         print(f"coverage: merging {len(files)} runs into {merged}", flush=True)
         subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in files],
