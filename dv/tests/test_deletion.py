@@ -25,7 +25,7 @@ EV = CoreOp.EVICT
 
 # Bring-up and waiting
 
-async def start(dut, seed, name, core_part=None, masks=None, max_lines=None):
+async def start(dut, seed, name, core_part=None, masks=None, max_lines=None, quotas=None):
     env = Env(dut, seed=seed, name=name)
     env.directed()
     if core_part is not None:
@@ -36,6 +36,8 @@ async def start(dut, seed, name, core_part=None, masks=None, max_lines=None):
             await env.regs.set_partition(part, way_mask=mask)
         for part, lines in (max_lines or {}).items():
             await env.regs.set_partition(part, max_lines=lines)
+        for part, quota in (quotas or {}).items():
+            await env.regs.set_partition(part, pool_quota=quota)
 
     await env.bring_up(configure)
     return env
@@ -249,6 +251,28 @@ async def delete_shared_line(dut):
     state = model(env).dir_state(line)
     env.log.info("directory before the deletion: %s", state)
     env.check(state.mode in (DirMode.CLUSTER, DirMode.POOL), f"line is not shared: {state}")
+    slice_index, set_index, way = place_of(env, line)
+    snoops = len(env.snoops(line))
+    await delete(env, slice_index, set_index, way)
+    holders = [core for core in (0, 1, 5) if env.cores[core].holds(line)]
+    env.check(not holders, f"cores {holders} still hold the deleted shared line")
+    env.check(len(env.snoops(line)) > snoops, "the deletion sent no snoop to the sharers")
+    await check_deleted_way_unused(env, slice_index, set_index, [way], cores=range(4, 8))
+    await env.finish()
+
+
+@cocotb.test()
+async def delete_cluster_line(dut):
+    """A line shared under the cluster vector, with no pool quota: every holder is invalidated."""
+    env = await start(dut, 505, "delete_cluster", quotas={part: 0 for part in range(PARTITIONS)})
+    line = line_in(1, 614, 0)
+    env.prefill([line])
+    for core in (0, 1, 5):
+        await env.run(core, RS, line)
+    await settle(env)
+    state = model(env).dir_state(line)
+    env.log.info("directory before the deletion: %s", state)
+    env.check(state.mode == DirMode.CLUSTER, f"line is not under the cluster vector: {state}")
     slice_index, set_index, way = place_of(env, line)
     snoops = len(env.snoops(line))
     await delete(env, slice_index, set_index, way)
