@@ -143,7 +143,7 @@ A deletion counts by the state of the entry in its own way.
      - ``top_delete_states``
    * - ``delete_cluster``
      - deletion, cluster vector
-     - ``top_delete_states``
+     - ``top_delete_states`` (``delete_cluster_line``)
    * - ``delete_pool``
      - deletion, pool pointer
      - ``top_delete_states``
@@ -292,11 +292,11 @@ Each point is a cycle in which the queue or buffer has no free place.
      - the pull queue of the response unit
      - ``top_random_backpressure``
    * - ``full_delete_queue``
-     - the deletion queue
-     - ``top_delete_restore`` (``maintenance_queue_limit``)
+     - the command queue of the deletion unit
+     - ``top_review_deletion`` (``deletion_queue_full_during_initialization``)
    * - ``full_maint_queue``
-     - the queue of deletions in the maintenance unit
-     - ``top_review_deletion``
+     - the queue of suspect and uncorrectable-entry deletions in the maintenance unit
+     - ``top_maint``, ``top_ecc``
    * - ``full_suspect_table``
      - the 16-entry suspect table
      - ``top_suspect`` (``suspect_table_overflow``)
@@ -350,7 +350,7 @@ These are the corner cases of the requirements.
      - pool exhaustion during an upgrade with invalidations outstanding (above)
      - ``top_pool``
    * - ``delete_held_way``
-     - a deletion finds its way held by another tracker
+     - the map pass or the lookup of a deletion finds its way held by another tracker
      - ``top_delete_mission``, ``top_delete_protocol``
    * - ``delete_held_way_snoops_pending``
      - the same, while snoop acks are outstanding
@@ -395,3 +395,46 @@ The first-cycle points are a request accepted in the first cycle the ports open 
    * - ``io_access_first_cycle_after_reset``
      - an I/O request in the first open cycle after a reset in traffic
      - ``top_io_reset``
+
+Long tests
+----------
+
+The tests below run longest.
+Their sizes are those of ``dv/tests``, and none of them changes a figure of the product: the fairness window stays 20,000 cycles and the suspect table's window stays 2^20 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+     - Size
+   * - ``top_random``
+     - every core reads, upgrades, writes and evicts at random, without backpressure
+     - 36 lines in three sets of both slices, 20,000 cycles
+   * - ``top_random_backpressure``
+     - the same with every outbound channel and the memory ready half the time, so the response, data and snoop slots fill
+     - 24 lines, 20,000 cycles
+   * - ``top_random_hot_lines``
+     - eight cores on four lines with ring delays of up to 30 cycles, so requests of one line meet in every order
+     - 4 lines, 20,000 cycles
+   * - ``top_random_set_conflicts``
+     - sixteen lines per set against eight ways, so a victim is chosen on almost every miss
+     - 64 lines, 30,000 cycles
+   * - ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``
+     - modified lines leave a core only through snoops, so the runs go on where a WriteBack fault would stop the others
+     - 48 lines, and 48 lines at twelve per set, 20,000 cycles each
+   * - ``top_pool_random``
+     - random sharing in four partitions with pool quotas of 1 to 4 entries and two-way masks, so lines fall back and pool entries are reused
+     - 48 lines
+   * - ``top_io_random``
+     - random core traffic beside random I/O writes and reads with small stash quotas, a partial permission matrix and backpressure
+     - 48 lines, 5,000 cycles
+   * - ``top_suspect_window``
+     - two corrected errors of one entry, then a third after the suspect table's window, which must not delete it
+     - 2^20 + 2^16 idle cycles with the port monitors stopped
+   * - ``top_targets``
+     - the throughput, latency, bandwidth and fairness targets of the README
+     - fairness over 20,000 cycles
+   * - ``top_isolation``
+     - the isolation target, a replayed trace alone and beside three streaming partitions
+     - one trace, replayed twice

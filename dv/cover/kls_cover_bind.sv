@@ -30,7 +30,9 @@ bind kls_tag_decide kls_cover_decide #(
     .victim_dirty_i(victim_entry.dirty),
     .victim_part_i (victim_entry.part),
     .victim_way_i  (evict_way),
-    .snoop_i       (snoop)
+    .snoop_i       (snoop),
+    .maint_delete_i(maint && maint_op == kls_pkg::MaintDelete),
+    .way_held_i    (held[s3_q.op.way])
 );
 
 bind kls_slice kls_cover_slice #(

@@ -33,6 +33,8 @@ module kls_cover_decide #(
     input logic                                              delete_hit_i,
     input logic                                              delete_retry_i,
     input logic                                              snoop_i,
+    input logic                                              maint_delete_i,
+    input logic                                              way_held_i,
 
     // Victim of an allocating lookup
     input logic                                victim_valid_i,
@@ -115,10 +117,10 @@ module kls_cover_decide #(
   `KLS_COVER(dirty_hit_outside_mask, dirty_hit_outside)
   `KLS_COVER(dirty_victim_outside_mask, dirty_victim_outside)
 
-  // Deletion of a way that another tracker holds
+  // Deletion of a way that another tracker holds, found by its map pass or by its lookup
   logic delete_held;
 
-  assign delete_held = valid_i && delete_retry_i;
+  assign delete_held = valid_i && (delete_retry_i || (maint_delete_i && way_held_i));
 
   `KLS_COVER(delete_held_way, delete_held)
 

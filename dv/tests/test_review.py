@@ -296,20 +296,18 @@ async def minimum_protects_against_others(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def deletion_list_during_initialization(dut):
+async def deletions_during_initialization(dut, seed, name, set_index, count):
     """Deletions written in the first cycles after reset survive the sweep; the entries are never allocated."""
-    env = Env(dut, seed=44, name="delete_init")
+    env = Env(dut, seed=seed, name=name)
     env.directed()
     await env.start()
-    set_index = 830
     delete = env.regs.addr("KLS_MAINT_OP_DELETE")
-    for way in range(3):
+    for way in range(count):
         await env.regs.send_maintenance(0, delete, set_index, way)
-    env.log.info("three deletions written by cycle %d, during the sweep", env.cycle)
+    env.log.info("%d deletions written by cycle %d, during the sweep", count, env.cycle)
     env.check(not env.ports[0].init_done, "the deletions were not written during the initialization sweep")
     await env.wait_init()
-    served = [env.regs.served(await env.regs.collect_maintenance(0)) for _ in range(3)]
+    served = [env.regs.served(await env.regs.collect_maintenance(0)) for _ in range(count)]
     env.check(all(served), f"deletions answered {['served' if item else 'not served' for item in served]}; "
                            "line deletion is not yet served")
     for way, done in enumerate(served):
@@ -322,8 +320,21 @@ async def deletion_list_during_initialization(dut):
     await env.wait([env.request(number % 8, RS, line) for number, line in enumerate(lines)])
     ways = sorted({event.way for line in lines for event in env.commit_log.get(line, []) if event.line_valid})
     env.log.info("ways used in set %d: %s", set_index, ways)
-    env.check(not {0, 1, 2} & set(ways), f"deleted ways {sorted({0, 1, 2} & set(ways))} were allocated")
+    deleted = set(range(count))
+    env.check(not deleted & set(ways), f"deleted ways {sorted(deleted & set(ways))} were allocated")
     await env.finish()
+
+
+@cocotb.test()
+async def deletion_list_during_initialization(dut):
+    """Three deletions written during the sweep."""
+    await deletions_during_initialization(dut, 44, "delete_init", 830, 3)
+
+
+@cocotb.test()
+async def deletion_queue_full_during_initialization(dut):
+    """Four deletions written during the sweep fill the slice's command queue, and all are served after it."""
+    await deletions_during_initialization(dut, 46, "delete_init_full", 831, 4)
 
 
 @cocotb.test()
