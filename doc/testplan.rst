@@ -248,6 +248,7 @@ Full queues and buffers
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 Each point is a cycle in which the queue or buffer has no free place.
+The read queue of the memory port has no point, because it has a place for every tracker and the maintenance tracker never reads memory, so at most 47 of its 48 places can be taken.
 
 .. list-table::
    :header-rows: 1
@@ -270,9 +271,6 @@ Each point is a cycle in which the queue or buffer has no free place.
    * - ``full_mem_write_queue``
      - the write queue of the memory port
      - ``top_forwarding``
-   * - ``full_mem_read_queue``
-     - the read queue of the memory port
-     - ``top_targets``
    * - ``full_wb_write_queue``
      - the write queue of the writeback buffer
      - ``top_review``, ``top_forwarding``

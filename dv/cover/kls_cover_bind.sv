@@ -70,7 +70,6 @@ bind kls_slice kls_cover_slice #(
     .wb_buffer_full_i(wb_free == '0),
     .pending_writes_full_i(u_mem_port.pending_full),
     .mem_write_queue_full_i(u_mem_port.u_w_queue.full_o),
-    .mem_read_queue_full_i(u_mem_port.u_read_queue.full_o),
     .wb_write_queue_full_i(u_mem_port.u_wb_buffer.u_write_queue.full_o),
     .snoop_queue_full_i(u_directory.u_snoop_fifo.full_o),
     .hit_line_queue_full_i(u_rsp_out.u_hit_line_fifo.full_o),

@@ -43,7 +43,6 @@ module kls_cover_slice #(
     input logic wb_buffer_full_i,
     input logic pending_writes_full_i,
     input logic mem_write_queue_full_i,
-    input logic mem_read_queue_full_i,
     input logic wb_write_queue_full_i,
     input logic snoop_queue_full_i,
     input logic hit_line_queue_full_i,
@@ -98,7 +97,6 @@ module kls_cover_slice #(
   `KLS_COVER(full_wb_buffer, wb_buffer_full_i)
   `KLS_COVER(full_pending_writes, pending_writes_full_i)
   `KLS_COVER(full_mem_write_queue, mem_write_queue_full_i)
-  `KLS_COVER(full_mem_read_queue, mem_read_queue_full_i)
   `KLS_COVER(full_wb_write_queue, wb_write_queue_full_i)
   `KLS_COVER(full_snoop_queue, snoop_queue_full_i)
   `KLS_COVER(full_hit_line_queue, hit_line_queue_full_i)

@@ -629,6 +629,38 @@ async def uncorrectable_tag(dut):
 
 
 @cocotb.test()
+async def fatal_tags_in_many_sets(dut):
+    """Six uncorrectable tag entries found at once queue six deletions, which all complete."""
+    env = await start(dut, 518, "tag_fatal_many")
+    sets = range(640, 646)
+    lines = [line_in(0, set_index, 0) for set_index in sets]
+    others = [line_in(0, set_index, 1) for set_index in sets]
+    env.prefill(lines + others)
+    for line, other in zip(lines, others):
+        await env.run(0, RS, line)
+        await env.run(0, EV, line)
+        await env.run(1, RS, other)
+    await settle(env)
+    places = [place_of(env, line) for line in lines]
+    env.log.info("bad entries at %s", places)
+
+    # Break every entry, then pass over all six sets at once
+    model(env).expect_error(Err.TAG_FATAL, 64)
+    for slice_index, set_index, way in places:
+        await inject(env, flip_tag, slice_index, set_index, way, bits=2)
+    since = env.cycle
+    await env.wait([env.request(2 + number % 6, RS, other) for number, other in enumerate(others)])
+    await wait_error(env, Err.TAG_FATAL, len(lines))
+    await env.until(lambda: len(events(env, 0, EventKind.DELETED, since)) >= len(lines), 2000,
+                    "EvDeleted of every bad entry")
+    await settle(env)
+    for slice_index, set_index, way in places:
+        tag = await read_tag(env, slice_index, set_index, way)
+        env.check(tag["deleted"] == 1, f"tag read of the bad entry in set {set_index} after its deletion: {tag}")
+    await env.finish()
+
+
+@cocotb.test()
 async def uncorrectable_map_row(dut):
     """An uncorrectable deletion-map row makes the set unusable until a command rewrites it."""
     env = await start(dut, 515, "map_fatal")

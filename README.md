@@ -52,6 +52,7 @@ The verification has a transaction-level reference model (`dv/model`), a cocotb 
 - `doc/architecture.rst`: how a slice works inside.
 - `doc/registers.rst` and `sw/include/kls_regs.h`: the register map.
 - `doc/design_review.rst`: faults found in the plan, their fixes and the tests that cover them.
+- `doc/testplan.rst`: the cover points, the tests that aim at each, the coverage target and the long tests.
 - `doc/models.rst`: the protocol models.
 - `doc/ram_mapping.rst`: how the arrays map to the platform's memory macros.
 - `tools/README.rst`: the tools that run each step, with their versions.
@@ -63,11 +64,12 @@ make lint     # Verilator -Wall and slang on both builds
 make elab     # synthesis front end: no latch, loop, undriven or multiply driven net
 make test     # unit and top-level tests; ends with "N passed, N failed"
 make mutants  # deliberate test bugs on copies of the tree (CI)
+make coverage # line, branch and cover-point coverage of the small build under Verilator (CI)
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab and test.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants, test and coverage.
 
 ## Measured results
 
@@ -97,6 +99,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full build misses 320 MHz before placement by 111 ps at the slow corner (`make synth` on the tree with the I/O path, line deletion and the precomputed ingress ready bits, 5.70 M cells, total negative slack −2.8 ns). The five worst paths run from the S4 record of the tag pipeline into the `full_q` flags of `kls_wb_bound`, the bound on no-allocate writeback entries, through its adder chain. The tracker pass picker and the ingress ready bits, the worst paths of earlier runs, are no longer among them: a one-hot oldest pick gave −142 ps and a later tree −274 ps (worst paths in the ingress ready bits), before the ready bits were precomputed for every arrival outcome. Only the five worst paths are reported, so the slack of the next group is not known.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
+- `top_ecc_many_sets` fails (a listed known issue). Six uncorrectable tag entries in six sets are read at once, and the reference model flags an EvDeleted of one of them (set 643 way 0) that it did not expect. The likely cause is a second deletion of the same entry, queued by a repeated report while other reports came between, because the maintenance unit skips only a repeat of its last request. The specification does not say whether such an entry may be deleted twice. The cause was not traced further.
 - The suspect table sees the corrected errors that leave the error queue, so a report that the queue drops is not counted there. `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported.
 - A deletion whose way a fill holds looks again every eight cycles, and a deletion lookup whose way another tracker holds is retried at once, so both take pipeline slots while they wait.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
@@ -106,8 +109,8 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
 - The combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` carry no assertions of their own.
-- The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
-- Every unit now runs at the top level, but the `coverage`, `formal` and `pnr` targets are not written yet, so line and branch coverage, the formal proofs and the layout are not measured.
+- The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
+- The `formal` and `pnr` targets are not written yet, so the formal proofs and the layout are not measured.
 - A request that holds an entry whose tag becomes uncorrectable is not shown to complete from its tracker's record before the entry is deleted (design review S4); no test covers that case. A read of a line during its background eviction (design review S2) and the suppressed reports of deleted ways and bypassed rows (S5, S6) have no directed test either.
 - The suspect table is fed from the error queue's output, so it does not see a corrected report that the full queue drops, although the specification says every corrected report reaches it (design review S7).
 - `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
