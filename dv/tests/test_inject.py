@@ -12,6 +12,7 @@ from env import BUILD, CoreOp, DirMode, Env, Err, line_in  # noqa: E402
 from env.inject import flip_data, flip_map, flip_pool, flip_tag  # noqa: E402
 
 RS = CoreOp.READ_SHARED
+CU = CoreOp.CLEAN_UNIQUE
 EV = CoreOp.EVICT
 
 
@@ -162,3 +163,41 @@ async def inject_uncorrectable(dut):
     again = await env.run(3, RS, data_line)
     env.check(again.poison == 0b0010, f"poison {again.poison:#x} on the next read, 0x2 expected")
     await env.finish()
+
+
+@cocotb.test()
+async def inject_uncorrectable_pool(dut):
+    """Two flipped bits in a pool vector: it is reported at its use and counts as every core."""
+    env = Env(dut, seed=73, name="inject_pool_fatal")
+    env.directed()
+
+    async def configure():
+        await env.regs.set_partition(0, pool_quota=4)
+
+    await env.bring_up(configure)
+    pool_line = line_in(0, 44, 0)
+    env.prefill([pool_line])
+    await env.run(0, RS, pool_line)
+    await env.run(1, RS, pool_line)
+    await settle(env)
+    state = env.model.model.dir_state(pool_line)
+    env.check(state.present and state.mode == DirMode.POOL,
+              f"line shared by cores 0 and 1 is in mode {state.mode}, not under a pool pointer")
+    env.raise_errors()
+    set_index, way = way_of(env, pool_line)
+
+    # Every later use reports the vector again until its entry is freed
+    env.model.model.expect_error(Err.POOL_FATAL, 8)
+    await flip(env, lambda: flip_pool(dut, 0, state.payload, bits=2))
+    await env.run(2, RS, pool_line)
+    await expect_report(env, 0, Err.POOL_FATAL, set_index, way, "two flipped pool bits")
+    await settle(env)
+
+    # Upgrade against the bad vector, which snoops every core
+    env.log.info("core 0 upgrades the line under the bad vector")
+    await env.run(0, CU, pool_line)
+    await settle(env)
+    holders = [core for core in range(1, 8) if env.cores[core].holds(pool_line)]
+    env.check(not holders, f"cores {holders} still hold the line after core 0's upgrade")
+    await env.finish()
+
