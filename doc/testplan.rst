@@ -36,7 +36,7 @@ Cover points
 The cover points are SystemVerilog ``cover property`` statements in ``dv/cover``, bound to the cache units by ``dv/cover/kls_cover_bind.sv``, so that the RTL is not edited for them.
 They are compiled only into the coverage runs (``dv/cover/kls_cover_small.f``).
 Each point counts over both slices.
-The report names each point hit or missed, and the tests in the last column are those that aim at it.
+The report names each point hit or missed. The last column of each table names the tests of ``make coverage`` that hit the point.
 
 Opcodes and directory states
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -53,97 +53,97 @@ A deletion counts by the state of the entry in its own way.
      - Tests
    * - ``read_shared_invalid``
      - ReadShared, invalid
-     - ``top_opcodes``, ``top_smoke``
+     - ``top_counters``, ``top_delete_mission``, ``top_delete_protocol``, ``top_delete_restore``, ``top_delete_states``, ``top_ecc``, ``top_error_queue``, ``top_errors``, ``top_forwarding_entry``, ``top_inject``, ``top_io_deleted_ways``, ``top_io_read``, ``top_io_reset``, ``top_io_stash``, ``top_io_stash_flood``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_reset``, ``top_review2_wb_bound``, ``top_review_deletion``, ``top_review_flood``, ``top_review_stream``, ``top_suspect``
    * - ``read_shared_owner``
      - ReadShared, owner
-     - ``top_opcodes``
+     - ``top_counters``, ``top_delete_protocol``, ``top_delete_states``, ``top_ecc``, ``top_error_queue``, ``top_errors``, ``top_forwarding_entry``, ``top_inject``, ``top_io_read``, ``top_io_reset``, ``top_io_stash``, ``top_io_stash_flood``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_reset``, ``top_review2_wb_bound``, ``top_review_deletion``, ``top_suspect``
    * - ``read_shared_cluster``
      - ReadShared, cluster vector
-     - ``top_opcodes``
+     - ``top_counters``, ``top_delete_states``, ``top_io_reset``, ``top_io_stash_flood``, ``top_pool``
    * - ``read_shared_pool``
      - ReadShared, pool pointer
-     - ``top_pool``, ``top_pool_random``
+     - ``top_counters``, ``top_delete_states``, ``top_forwarding_entry``, ``top_inject``, ``top_io_reset``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_reset``, ``top_suspect``
    * - ``read_unique_invalid``
      - ReadUnique, invalid
-     - ``top_opcodes``
+     - ``top_counters``, ``top_delete_mission``, ``top_delete_protocol``, ``top_delete_states``, ``top_ecc``, ``top_errors``, ``top_forwarding_entry``, ``top_io_read``, ``top_io_reset``, ``top_io_stash``, ``top_io_stash_flood``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_reset``, ``top_review2_wb_bound``, ``top_review_stream``
    * - ``read_unique_owner``
      - ReadUnique, owner
-     - ``top_opcodes``
+     - ``top_counters``, ``top_io_reset``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_reset``
    * - ``read_unique_cluster``
      - ReadUnique, cluster vector
-     - ``top_opcodes``
+     - ``top_counters``, ``top_io_reset``, ``top_opcodes``, ``top_pool``
    * - ``read_unique_pool``
      - ReadUnique, pool pointer
-     - ``top_pool_random``, ``top_random``
+     - ``top_counters``, ``top_io_reset``, ``top_pool``, ``top_random_backpressure``, ``top_reset``
    * - ``clean_unique_invalid``
      - CleanUnique, invalid
-     - ``top_review``, ``top_random``
+     - ``top_counters``, ``top_io_reset``, ``top_reset``
    * - ``clean_unique_owner``
      - CleanUnique, owner
-     - ``top_opcodes``
+     - ``top_counters``, ``top_io_reset``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_reset``
    * - ``clean_unique_cluster``
      - CleanUnique, cluster vector
-     - ``top_opcodes``, ``top_review``
+     - ``top_counters``, ``top_io_reset``, ``top_opcodes``, ``top_pool``
    * - ``clean_unique_pool``
      - CleanUnique, pool pointer
-     - ``top_pool``
+     - ``top_counters``, ``top_inject``, ``top_io_reset``, ``top_pool``, ``top_random_backpressure``, ``top_reset``
    * - ``write_back_invalid``
      - WriteBack, invalid
-     - ``top_review2``, ``top_random``
+     - ``top_counters``, ``top_io_reset``
    * - ``write_back_owner``
      - WriteBack, owner
-     - ``top_opcodes``
+     - ``top_counters``, ``top_delete_states``, ``top_ecc``, ``top_errors``, ``top_forwarding_entry``, ``top_io_reset``, ``top_io_stash_flood``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_review2_wb_bound``, ``top_review_stream``
    * - ``write_back_cluster``
      - WriteBack, cluster vector
-     - ``top_review2``
+     - ``top_counters``, ``top_io_reset``, ``top_pool``
    * - ``write_back_pool``
      - WriteBack, pool pointer
-     - ``top_pool_random``, ``top_random``
+     - ``top_counters``, ``top_io_reset``, ``top_pool``, ``top_random_backpressure``
    * - ``evict_invalid``
      - Evict, invalid
-     - ``top_random``
+     - ``top_counters``, ``top_io_reset``, ``top_reset``, ``top_suspect``
    * - ``evict_owner``
      - Evict, owner
-     - ``top_opcodes``
+     - ``top_counters``, ``top_ecc``, ``top_errors``, ``top_inject``, ``top_io_reset``, ``top_opcodes``, ``top_pool``, ``top_random_backpressure``, ``top_reset``, ``top_suspect``
    * - ``evict_cluster``
      - Evict, cluster vector
-     - ``top_opcodes``
+     - ``top_counters``, ``top_io_reset``, ``top_opcodes``, ``top_pool``
    * - ``evict_pool``
      - Evict, pool pointer
-     - ``top_pool``
+     - ``top_counters``, ``top_io_reset``, ``top_pool``, ``top_random_backpressure``, ``top_reset``
    * - ``io_write_invalid``
      - I/O write, invalid
-     - ``top_io_stash``
+     - ``top_io_deleted_ways``, ``top_io_read``, ``top_io_reset``, ``top_io_stash``, ``top_io_stash_flood``
    * - ``io_write_owner``
      - I/O write, owner
-     - ``top_io_stash``
+     - ``top_io_reset``, ``top_io_stash``
    * - ``io_write_cluster``
      - I/O write, cluster vector
-     - ``top_io_random``
+     - ``top_io_reset``
    * - ``io_write_pool``
      - I/O write, pool pointer
-     - ``top_io_random``
+     - ``top_io_reset``
    * - ``io_read_invalid``
      - I/O read, invalid
-     - ``top_io_read``
+     - ``top_io_read``, ``top_io_reset``
    * - ``io_read_owner``
      - I/O read, owner
-     - ``top_io_read``
+     - ``top_io_read``, ``top_io_reset``
    * - ``io_read_cluster``
      - I/O read, cluster vector
-     - ``top_io_random``
+     - ``top_io_reset``
    * - ``io_read_pool``
      - I/O read, pool pointer
-     - ``top_io_random``
+     - ``top_io_reset``
    * - ``delete_invalid``
      - deletion, invalid
      - ``top_delete_states``
    * - ``delete_owner``
      - deletion, owner
-     - ``top_delete_states``
+     - ``top_delete_mission``, ``top_delete_protocol``, ``top_delete_states``, ``top_suspect``
    * - ``delete_cluster``
      - deletion, cluster vector
-     - ``top_delete_states`` (``delete_cluster_line``)
+     - ``top_delete_states``
    * - ``delete_pool``
      - deletion, pool pointer
      - ``top_delete_states``
@@ -161,13 +161,13 @@ Each point is a pass that goes to sleep in S3 for the reason named (``kls_core_p
      - Tests
    * - ``sleep_rsp``
      - a response slot
-     - ``top_random_backpressure``
+     - ``top_review2_wb_bound``, ``top_review_stream``
    * - ``sleep_data``
      - a data response slot
-     - ``top_random_backpressure``, ``top_targets``
+     - ``top_random_backpressure``
    * - ``sleep_wb_evict``
      - a writeback entry for a dirty victim
-     - ``top_review``
+     - ``top_review_stream``
    * - ``sleep_wb_other``
      - a writeback entry for a memory write that is no eviction
      - ``top_io_stash_flood``, ``top_review2_wb_bound``
@@ -176,10 +176,10 @@ Each point is a pass that goes to sleep in S3 for the reason named (``kls_core_p
      - ``top_random_backpressure``
    * - ``sleep_tracker``
      - an older tracker of the same line
-     - ``top_review``, ``top_ordering``
+     - ``top_counters``, ``top_delete_mission``, ``top_delete_protocol``, ``top_delete_restore``, ``top_delete_states``, ``top_ecc``, ``top_errors``, ``top_forwarding_entry``, ``top_reset``, ``top_review2_wb_bound``, ``top_review_deletion``, ``top_suspect``
    * - ``sleep_pending``
      - a pending memory write of the line
-     - ``top_forwarding``
+     - ``top_counters``, ``top_delete_mission``, ``top_io_reset``, ``top_io_stash``, ``top_reset``
    * - ``sleep_wb_hit``
      - a writeback entry that holds the line
      - ``top_forwarding_entry``
@@ -203,13 +203,13 @@ Each point is an error of that code reported on a slice's event port (``kls_pkg:
      - ``top_inject``, ``top_suspect``
    * - ``error_tag_fatal``
      - ErrTagFatal
-     - ``top_inject``, ``top_ecc``
+     - ``top_ecc``, ``top_inject``
    * - ``error_data_corrected``
      - ErrDataCorrected
-     - ``top_inject``, ``top_ecc``
+     - ``top_ecc``, ``top_inject``
    * - ``error_data_poisoned``
      - ErrDataPoisoned
-     - ``top_inject``, ``top_ecc``, ``top_errors``
+     - ``top_ecc``, ``top_inject``
    * - ``error_pool_corrected``
      - ErrPoolCorrected
      - ``top_inject``, ``top_suspect``
@@ -221,28 +221,28 @@ Each point is an error of that code reported on a slice's event port (``kls_pkg:
      - ``top_inject``
    * - ``error_map_fatal``
      - ErrMapFatal
-     - ``top_inject``, ``top_ecc``
+     - ``top_ecc``
    * - ``error_axi_read``
      - ErrAxiRead
-     - ``top_errors``
+     - ``top_ecc``, ``top_errors``
    * - ``error_axi_write``
      - ErrAxiWrite
      - ``top_errors``
    * - ``error_bad_opcode``
      - ErrBadOpcode
-     - ``top_opcodes``, ``top_error_queue``, ``top_io_read``
+     - ``top_error_queue``, ``top_io_read``, ``top_opcodes``
    * - ``error_bad_ack``
      - ErrBadAck
-     - ``top_opcodes``, ``top_error_queue``, ``top_review2``
+     - ``top_error_queue``, ``top_opcodes``
    * - ``error_bad_write_data``
      - ErrBadWriteData
-     - ``top_opcodes``, ``top_error_queue``
+     - ``top_error_queue``, ``top_io_read``, ``top_opcodes``
    * - ``error_suspect_full``
      - ErrSuspectFull
-     - ``top_suspect``, ``top_maint``
+     - ``top_suspect``
    * - ``error_suspect_delete``
      - ErrSuspectDelete
-     - ``top_suspect``, ``top_maint``
+     - ``top_suspect``
 
 Full queues and buffers
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -258,22 +258,22 @@ The read queue of the memory port has no point, because it has a place for every
      - Tests
    * - ``full_ingress``
      - the 64-entry request buffer of the ingress
-     - ``top_review`` (``ingress_flood_beside_idle``)
+     - none, missed
    * - ``full_trackers``
      - every tracker taken
-     - ``top_targets``, ``top_random``
+     - ``top_counters``, ``top_review2_wb_bound``, ``top_review_stream``
    * - ``full_wb_buffer``
      - the writeback buffer
-     - ``top_review``, ``top_forwarding``
+     - ``top_review_stream``
    * - ``full_pending_writes``
      - the pending-write table of the memory port
-     - ``top_review`` (``write_stream_with_dirty_victims``)
+     - none, missed
    * - ``full_mem_write_queue``
      - the write queue of the memory port
-     - ``top_forwarding``
+     - none, missed
    * - ``full_wb_write_queue``
      - the write queue of the writeback buffer
-     - ``top_review``, ``top_forwarding``
+     - none, missed
    * - ``full_snoop_queue``
      - the snoop queue of the directory
      - ``top_random_backpressure``
@@ -285,25 +285,25 @@ The read queue of the memory port has no point, because it has a place for every
      - ``top_random_backpressure``
    * - ``full_rsp_queue``
      - the dataless response queue
-     - ``top_random_backpressure``
+     - none, missed
    * - ``full_pull_queue``
      - the pull queue of the response unit
      - ``top_random_backpressure``
    * - ``full_delete_queue``
      - the command queue of the deletion unit
-     - ``top_review_deletion`` (``deletion_queue_full_during_initialization``)
+     - ``top_review_deletion``
    * - ``full_maint_queue``
      - the queue of suspect and uncorrectable-entry deletions in the maintenance unit
-     - ``top_maint``, ``top_ecc``
+     - none, missed
    * - ``full_suspect_table``
      - the 16-entry suspect table
-     - ``top_suspect`` (``suspect_table_overflow``)
+     - ``top_suspect``
    * - ``full_error_queue``
      - the error queue, seen as a dropped report
-     - ``top_error_queue`` (``overflow_counted``)
+     - ``top_error_queue``
    * - ``full_pool``
      - the sharer pool of a slice
-     - ``top_pool`` (``pool_spent_during_upgrade``)
+     - ``top_pool``
 
 Sharer pool
 ~~~~~~~~~~~
@@ -319,13 +319,13 @@ It is followed from its lookup until its acks are collected.
      - Tests
    * - ``pool_fallback``
      - a ReadShared of an owned line falls back to the cluster vector in the line's own partition
-     - ``top_pool``, ``top_pool_random``
+     - ``top_delete_states``, ``top_opcodes``, ``top_pool``
    * - ``pool_full_during_upgrade``
      - the slice's pool has no free entry while an upgrade waits for its acks
-     - ``top_pool`` (``pool_spent_during_upgrade``)
+     - ``top_pool``
    * - ``quota_spent_during_upgrade``
      - a partition with a nonzero quota has no pool credit while an upgrade waits for its acks
-     - ``top_pool`` (``quota_spent_during_upgrade``)
+     - ``top_pool``
    * - ``pool_fallback_during_upgrade``
      - a ReadShared falls back to the cluster vector while an upgrade waits for its acks
      - ``top_pool``
@@ -349,19 +349,19 @@ These are the corner cases of the requirements.
      - ``top_pool``
    * - ``delete_held_way``
      - the map pass or the lookup of a deletion finds its way held by another tracker
-     - ``top_delete_mission``, ``top_delete_protocol``
+     - ``top_delete_mission``, ``top_delete_protocol``, ``top_suspect``
    * - ``delete_held_way_snoops_pending``
      - the same, while snoop acks are outstanding
      - ``top_delete_mission``
    * - ``dirty_hit_outside_mask``
      - a hit on a dirty line outside its partition's way mask
-     - ``top_way_mask_shrink``
+     - ``top_counters``
    * - ``dirty_victim_outside_mask``
      - a dirty victim taken outside its partition's way mask
-     - ``top_way_mask_shrink``
+     - ``top_counters``
    * - ``writeback_flood_no_reserve``
      - a WriteBack of a partition without reserved trackers is accepted while every tracker is taken
-     - ``top_io_stash_flood``
+     - none, missed
 
 Reset
 ~~~~~
@@ -377,22 +377,33 @@ The first-cycle points are a request accepted in the first cycle the ports open 
      - Tests
    * - ``reset_in_core_traffic``
      - reset during core traffic
-     - ``top_reset_mid_traffic``, ``top_reset``
+     - ``top_io_reset``, ``top_reset``
    * - ``reset_in_io_traffic``
      - reset during I/O traffic
      - ``top_io_reset``
    * - ``reset_in_memory_traffic``
      - reset with AXI bursts open
-     - ``top_reset_mid_traffic``, ``top_reset``
+     - ``top_reset``
    * - ``reset_during_init``
      - reset during the initialization sweep
-     - ``top_reset`` (``reset_during_initialization``)
+     - ``top_reset``
    * - ``core_access_first_cycle_after_reset``
      - a core request in the first open cycle after a reset in traffic
-     - ``top_reset``, ``top_reset_mid_traffic``
+     - ``top_reset``
    * - ``io_access_first_cycle_after_reset``
      - an I/O request in the first open cycle after a reset in traffic
      - ``top_io_reset``
+
+Missed cover points
+~~~~~~~~~~~~~~~~~~~
+
+Seven points are missed, so ``make coverage`` fails until a test reaches each of them:
+
+* ``full_ingress``: ``ingress_flood_beside_idle`` fills one partition's cap of 32 entries, not the 64 entries of the buffer, which needs two partitions flooding while no request is admitted.
+* ``full_pending_writes``, ``full_mem_write_queue`` and ``full_wb_write_queue``: ``write_stream_with_dirty_victims`` does not hold back the AXI write data or write responses long enough to fill them.
+* ``full_rsp_queue``: ``top_random_backpressure`` fills the data queues of the response unit but not its dataless one.
+* ``full_maint_queue``: ``top_ecc_many_sets`` reads six uncorrectable entries at once to fill it, but fails (see the README's known issues) and is not in ``dv/coverage.list``.
+* ``writeback_flood_no_reserve``: ``top_io_stash_flood`` floods WriteBacks from a partition without reserved trackers, but none arrived in a cycle with every tracker taken.
 
 Long tests
 ----------
@@ -436,3 +447,41 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
    * - ``top_isolation``
      - the isolation target, a replayed trace alone and beside three streaming partitions
      - one trace, replayed twice
+
+Coverage runs and run time
+--------------------------
+
+``make coverage`` runs every unit testbench that ``make test`` runs under Verilator, and the top-level tests listed in ``dv/coverage.list``.
+They were chosen from coverage runs of 33 of the small build's top-level tests, for the cover points and lines that each one hits alone, against its run time.
+The runs that were left out of the list added one branch and no line or cover point to it.
+These top-level tests have not been run under coverage: ``top_random_hot_lines``, ``top_random_set_conflicts``, ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``, ``top_pool_random``, ``top_io_random``, ``top_reset_mid_traffic``, ``top_review2``, every case of ``top_review`` but two, ``top_targets``, ``top_isolation`` and ``top_suspect_window``.
+Every test left out still runs in ``make test`` on the simulator.
+Of the long tests above, only ``top_random_backpressure`` runs under coverage, because it alone fills the response unit's and the directory's queues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Make target
+   * - Runs
+     - 23 unit testbenches and 24 top-level tests
+     - ``make coverage``
+   * - Wall time, eight jobs
+     - 1,933 s for the runs and their shared build, 32 minutes with the merge and report (46 runs)
+     - ``make coverage JOBS=8``
+   * - Processor time of all runs
+     - 83 minutes (user 4,856 s, system 124 s, 46 runs)
+     - ``make coverage JOBS=8``
+   * - Longest run
+     - ``top_random_backpressure``, 1,102 s
+     - ``make coverage JOBS=8``
+
+These figures were taken on a shared eight-core machine whose load average stayed between 40 and 60 during the run, so every wall time in the table is several times what the same run takes on an idle machine, and the processor time is inflated too.
+They were measured on 46 runs, before ``top_forwarding_entry`` joined the list. The coverage figures of the README come from those runs and a run of ``top_forwarding_entry`` alone through the same flow, judged together by ``dv/cover/report.py``.
+
+The runs are independent and each uses one core, so on two cores ``make coverage`` takes about half its processor time, 42 minutes by this measurement, and less on an idle machine.
+On eight idle cores it is bound by the shared build and the longest run rather than by the processor time.
+``.ci/run`` runs ``make coverage`` after ``make test``.
+``make test`` took 724 s on eight jobs in a CI run, so it needs at most 97 minutes of processor time, and at most about 48 minutes on two cores.
+The time of ``make mutants`` was not measured with this list, so the two-hour limit on two cores is an estimate without it.

@@ -52,7 +52,7 @@ The verification has a transaction-level reference model (`dv/model`), a cocotb 
 - `doc/architecture.rst`: how a slice works inside.
 - `doc/registers.rst` and `sw/include/kls_regs.h`: the register map.
 - `doc/design_review.rst`: faults found in the plan, their fixes and the tests that cover them.
-- `doc/testplan.rst`: the cover points, the tests that aim at each, the coverage target and the long tests.
+- `doc/testplan.rst`: the cover points, the tests that hit each, the coverage target and the long tests.
 - `doc/models.rst`: the protocol models.
 - `doc/ram_mapping.rst`: how the arrays map to the platform's memory macros.
 - `tools/README.rst`: the tools that run each step, with their versions.
@@ -84,6 +84,9 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.83 and 24.52 cycles (+45.7%), missed | `make test` (`top_isolation`) |
+| Line coverage of `rtl/`, small build | at least 90% | 99.9% (3,100 of 3,102) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 99.3% (1,129 of 1,137) | `make coverage` |
+| Cover points of `doc/testplan.rst` | every one hit | 81 of 88, 7 missed (see Known issues) | `make coverage` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack −111 ps (5.70 M cells, see Known issues) | `make synth` |
 
 ## Known issues
@@ -113,4 +116,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The `formal` and `pnr` targets are not written yet, so the formal proofs and the layout are not measured.
 - A request that holds an entry whose tag becomes uncorrectable is not shown to complete from its tracker's record before the entry is deleted (design review S4); no test covers that case. A read of a line during its background eviction (design review S2) and the suppressed reports of deleted ways and bypassed rows (S5, S6) have no directed test either.
 - The suspect table is fed from the error queue's output, so it does not see a corrected report that the full queue drops, although the specification says every corrected report reaches it (design review S7).
+- `make coverage` fails, because 7 of its 88 cover points are missed: the full request buffer of the ingress, the full pending-write table, the full write queues of the memory port and of the writeback buffer, the full dataless response queue, the full deletion queue of the maintenance unit, and a WriteBack of a partition without reserved trackers accepted while every tracker is taken. `doc/testplan.rst` says what the nearest tests reach. No test for them is written yet.
+- `make coverage` took 32 minutes on eight jobs and 83 minutes of processor time, on a machine whose load average was 40 to 60, so it needs about 42 minutes on two cores by that measurement. With `make test` (at most about 48 minutes on two cores) and `make mutants`, whose time was not measured, the two-hour limit of CI on two cores is not shown to hold.
 - `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
