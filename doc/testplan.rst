@@ -12,7 +12,7 @@ Coverage
 ``make coverage`` runs the unit testbenches and a chosen set of top-level tests of the small build under Verilator with line and user coverage, merges the runs and judges them.
 It fails when fewer than 90% of the lines or fewer than 90% of the branches of the RTL are hit, when a cover point of this plan is missed, when a cover point is found that this plan does not list, and when a run fails or leaves no coverage file.
 
-.. code-block:: none
+.. code-block:: text
 
    make coverage                    # all runs of dv/coverage.list, then the report
    make coverage JOBS=2             # the same on two jobs
