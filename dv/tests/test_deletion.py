@@ -25,7 +25,7 @@ EV = CoreOp.EVICT
 
 # Bring-up and waiting
 
-async def start(dut, seed, name, core_part=None, masks=None, max_lines=None):
+async def start(dut, seed, name, core_part=None, masks=None, max_lines=None, quotas=None):
     env = Env(dut, seed=seed, name=name)
     env.directed()
     if core_part is not None:
@@ -36,6 +36,8 @@ async def start(dut, seed, name, core_part=None, masks=None, max_lines=None):
             await env.regs.set_partition(part, way_mask=mask)
         for part, lines in (max_lines or {}).items():
             await env.regs.set_partition(part, max_lines=lines)
+        for part, quota in (quotas or {}).items():
+            await env.regs.set_partition(part, pool_quota=quota)
 
     await env.bring_up(configure)
     return env
@@ -249,6 +251,28 @@ async def delete_shared_line(dut):
     state = model(env).dir_state(line)
     env.log.info("directory before the deletion: %s", state)
     env.check(state.mode in (DirMode.CLUSTER, DirMode.POOL), f"line is not shared: {state}")
+    slice_index, set_index, way = place_of(env, line)
+    snoops = len(env.snoops(line))
+    await delete(env, slice_index, set_index, way)
+    holders = [core for core in (0, 1, 5) if env.cores[core].holds(line)]
+    env.check(not holders, f"cores {holders} still hold the deleted shared line")
+    env.check(len(env.snoops(line)) > snoops, "the deletion sent no snoop to the sharers")
+    await check_deleted_way_unused(env, slice_index, set_index, [way], cores=range(4, 8))
+    await env.finish()
+
+
+@cocotb.test()
+async def delete_cluster_line(dut):
+    """A line shared under the cluster vector, with no pool quota: every holder is invalidated."""
+    env = await start(dut, 505, "delete_cluster", quotas={part: 0 for part in range(PARTITIONS)})
+    line = line_in(1, 614, 0)
+    env.prefill([line])
+    for core in (0, 1, 5):
+        await env.run(core, RS, line)
+    await settle(env)
+    state = model(env).dir_state(line)
+    env.log.info("directory before the deletion: %s", state)
+    env.check(state.mode == DirMode.CLUSTER, f"line is not under the cluster vector: {state}")
     slice_index, set_index, way = place_of(env, line)
     snoops = len(env.snoops(line))
     await delete(env, slice_index, set_index, way)
@@ -604,6 +628,38 @@ async def uncorrectable_tag(dut):
     env.check(after == model(env).occupancy(slice_index, 0),
               f"OCCUPANCY reads {after} after the restore, the model counts {model(env).occupancy(slice_index, 0)} "
               "with the lost line")
+    await env.finish()
+
+
+@cocotb.test()
+async def fatal_tags_in_many_sets(dut):
+    """Six uncorrectable tag entries found at once queue six deletions, which all complete."""
+    env = await start(dut, 518, "tag_fatal_many")
+    sets = range(640, 646)
+    lines = [line_in(0, set_index, 0) for set_index in sets]
+    others = [line_in(0, set_index, 1) for set_index in sets]
+    env.prefill(lines + others)
+    for line, other in zip(lines, others):
+        await env.run(0, RS, line)
+        await env.run(0, EV, line)
+        await env.run(1, RS, other)
+    await settle(env)
+    places = [place_of(env, line) for line in lines]
+    env.log.info("bad entries at %s", places)
+
+    # Break every entry, then pass over all six sets at once
+    model(env).expect_error(Err.TAG_FATAL, 64)
+    for slice_index, set_index, way in places:
+        await inject(env, flip_tag, slice_index, set_index, way, bits=2)
+    since = env.cycle
+    await env.wait([env.request(2 + number % 6, RS, other) for number, other in enumerate(others)])
+    await wait_error(env, Err.TAG_FATAL, len(lines))
+    await env.until(lambda: len(events(env, 0, EventKind.DELETED, since)) >= len(lines), 2000,
+                    "EvDeleted of every bad entry")
+    await settle(env)
+    for slice_index, set_index, way in places:
+        tag = await read_tag(env, slice_index, set_index, way)
+        env.check(tag["deleted"] == 1, f"tag read of the bad entry in set {set_index} after its deletion: {tag}")
     await env.finish()
 
 

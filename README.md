@@ -52,6 +52,7 @@ The verification has a transaction-level reference model (`dv/model`), a cocotb 
 - `doc/architecture.rst`: how a slice works inside.
 - `doc/registers.rst` and `sw/include/kls_regs.h`: the register map.
 - `doc/design_review.rst`: faults found in the plan, their fixes and the tests that cover them.
+- `doc/testplan.rst`: the cover points, the tests that hit each, the coverage target and the long tests.
 - `doc/models.rst`: the protocol models.
 - `doc/formal.rst`: the formal proofs, their sizes and what they leave out.
 - `doc/ram_mapping.rst`: how the arrays map to the platform's memory macros.
@@ -65,11 +66,12 @@ make elab     # synthesis front end: no latch, loop, undriven or multiply driven
 make test     # unit and top-level tests; ends with "N passed, N failed"
 make mutants  # deliberate test bugs on copies of the tree (CI)
 make formal   # formal proofs at small sizes; ends with "formal: N passed, N failed"
+make coverage # line, branch and cover-point coverage of the small build under Verilator (CI)
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs and coverage.
 
 ## Measured results
 
@@ -87,6 +89,9 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
+| Line coverage of `rtl/`, small build | at least 90% | 99.9% (3,100 of 3,102) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 99.3% (1,129 of 1,137) | `make coverage` |
+| Cover points of `doc/testplan.rst` | every one hit | 81 of 88, 7 missed (see Known issues) | `make coverage` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met on the tree without the data buffer | `make synth` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
@@ -124,6 +129,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it), but no test reaches a deletion lookup whose way another tracker holds.
 - The suspect table takes up to three reports a cycle in one chain of updates, which has not been through synthesis since, so its slack at 320 MHz is not known.
 - `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported, and only the first report that the suspect table drops in a cycle is logged, although each is counted. In the flood of `top_review3_errors` every other unit reaches the event port, but no suspect-table report does, and of twelve corrected errors that find the table full, which `SLICE_SUSPECT_OVERFLOW` counts, one `ErrSuspectFull` is logged. The test fails on it.
+- `top_ecc_many_sets` fails (a listed known issue). Six uncorrectable tag entries in six sets are read at once, and the reference model flags an EvDeleted of one of them (set 643 way 0) that it did not expect. The likely cause is a second deletion of the same entry, queued by a repeated report while other reports came between, because the maintenance unit skips only a repeat of its last request. The specification does not say whether such an entry may be deleted twice. The cause was not traced further.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
@@ -131,9 +137,11 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
 - The assertions of the combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` check only rules that hold for every input, because their inputs come from unreset state that Verilator starts at random values. Rules about their inputs, such as at most one hit way or at most one pending write of a line, are not checked there.
 - `kls_tracker_order` and `kls_tracker_wb` still write out their own lowest-set-bit function instead of using the library encoder `kls_first_set`.
-- The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
-- Every unit now runs at the top level, but the `coverage` and `pnr` targets are not written yet, so line and branch coverage and the layout are not measured.
+- The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
+- The `pnr` target is not written yet, so the layout is not measured.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
 - The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
 - The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
+- `make coverage` fails, because 7 of its 88 cover points are missed: the full request buffer of the ingress, the full pending-write table, the full write queues of the memory port and of the writeback buffer, the full dataless response queue, the full deletion queue of the maintenance unit, and a WriteBack of a partition without reserved trackers accepted while every tracker is taken. `doc/testplan.rst` says what the nearest tests reach. No test for them is written yet.
+- `make coverage` took 32 minutes on eight jobs and 83 minutes of processor time, on a machine whose load average was 40 to 60, so it needs about 42 minutes on two cores by that measurement. With `make test` (at most about 48 minutes on two cores) and `make mutants`, whose time was not measured, the two-hour limit of CI on two cores is not shown to hold.
 - `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
