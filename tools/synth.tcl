@@ -75,8 +75,8 @@ report_memories
 report_cell_usage
 report_design_area
 report_tns -max
-set slack [worst_slack -max]
-puts "synth: $top worst setup slack $slack ps"
+set worst [worst_slack -max]
+puts "synth: $top worst setup slack $worst ps"
 puts "synth: $top total negative slack [total_negative_slack -max] ps"
 
 # List the worst endpoints, one line each
@@ -89,13 +89,13 @@ set group_worst [dict create]
 set group_order {}
 set handle [open $endpoint_file]
 foreach line [split [read $handle] "\n"] {
-  if {![regexp {^Endpoint (\S+), slack ([^,[:space:]]+)} $line -> endpoint slack]} {
+  if {![regexp {^Endpoint (\S+), slack ([^,[:space:]]+)} $line -> endpoint endpoint_slack]} {
     continue
   }
   set group [regsub {\$[^/]*$} [regsub {/[^/]+$} $endpoint {}] {}]
   set group [regsub -all {\[[0-9]+\]} $group {}]
   if {![dict exists $group_worst $group]} {
-    dict set group_worst $group [list $endpoint $slack]
+    dict set group_worst $group [list $endpoint $endpoint_slack]
     lappend group_order $group
   }
 }
@@ -108,8 +108,8 @@ if {[llength $group_order] == 0} {
 set group_limit 10
 puts "synth: worst endpoint groups of the $endpoint_count worst endpoints"
 foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
-  lassign [dict get $group_worst $group] endpoint slack
-  puts [format "synth: group %-70s slack %10s at %s" $group $slack $endpoint]
+  lassign [dict get $group_worst $group] endpoint endpoint_slack
+  puts [format "synth: group %-70s slack %10s at %s" $group $endpoint_slack $endpoint]
 }
 if {[llength $group_order] < $group_limit} {
   puts "synth: only [llength $group_order] endpoint groups among the endpoints listed"
@@ -133,6 +133,6 @@ puts "synth: worst paths of the [llength $group_pins] groups, worst first"
 report_checks -path_delay max -to $group_pins -group_path_count [llength $group_pins]
 
 # Fail on a missed clock
-if {$slack < 0} {
-  error "synth: $top misses the clock by [expr {-$slack}] ps"
+if {$worst < 0} {
+  error "synth: $top misses the clock by [expr {-$worst}] ps"
 }
