@@ -82,7 +82,7 @@ The top-level figures come from `test_targets.py` in `make test` (small build, o
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met on the tree without the data buffer | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | with the data buffer merged: worst setup slack −858 ps, total negative slack −2,343 ns, 2.58 M cells (501,214 registers), missed. Before the data buffer: +176 ps, 0 ps, 5.67 M cells, met | `make synth` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
 
@@ -93,7 +93,24 @@ The isolation figure is measured with the same partition contract in both runs. 
 
 Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data. These figures come from the tree before the data buffer. The same test on this tree merged with the data buffer (`dbuf` at 3a85065) gave a hit rate of 96.80% in both runs and a mean slice latency of 16.93 and 19.22 cycles (+13.5%), with 3.91 (2.56) cycles from admission to the first pass and 13.21 (12.37) from the first pass to the data.
 
-The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the data buffer was integrated. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
+The full-build figures come from two trees, both with the registered writeback-entry counts of `kls_wb_bound`. The slices are kept as modules and built once, and the timing report covers the whole netlist. The first tree is this branch before the data buffer, whose run took 44 minutes and 4.9 GB of memory with four threads. The second is this branch merged with the data buffer (`dbuf` at 3a85065), whose run took 7.5 minutes and 2.7 GB. The ten worst endpoint groups of each run are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group of the first run shows the same slack in all eight slices.
+
+With the data buffer merged:
+
+| Endpoint group | Worst slack | Worst path starts at |
+|---|---|---|
+| `u_core.u_pipe.u_arrays` tag way macros (`wdata_in`) | −858 ps | `u_data_buf` bank macro read (`rclk`) |
+| `u_data_array` bank macros (`wd_in`) | −480 ps | `u_data_buf` bank macro read (`rclk`) |
+| `u_core.u_pipe.s4_q` | −161 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_core.u_pipe.s3_q` | −135 ps | `u_core.u_pipe.u_arrays.tag_raw_q` |
+| `u_core.u_pool_credit.held_q` | −67 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_core.u_pool_credit.outstanding_q` | −65 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_mem_port.u_wb_buffer.addr_q` | −2 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_mem_port.u_wb_buffer.newer_q` | +10 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_core.u_tracker.trk_q` | +60 ps | `u_data_buf.line_left_q` |
+| `u_core.u_pipe.u_wb_bound.count_q` | +106 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+
+Before the data buffer:
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
@@ -117,7 +134,8 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A bad core write-data line and a bad I/O write beat in the same cycle give one `ErrBadWriteData` report.
 - The I/O response unit sends one message at a time and picks the lowest-numbered tracker of a kind, so under a steady flood of I/O reads a high-numbered tracker can wait long for its beats.
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full-build timing was measured on the tree without the data buffer, whose line and writeback data now move to macros, because that buffer was not yet part of the slice when the run started. The figure must be measured again once it is. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
+- The full build misses 320 MHz before placement by 858 ps at the slow corner once the data buffer is merged (`make synth`, table above). The two worst groups run from the read of the data buffer's bank macros into the write data of the tag and data array macros. The tag pipeline records and the pool credit counts follow, from the partition's allocation register and the raw tag entries. This tree was measured once, after the buffer landed, and no path of it was mended. Before the data buffer the same build met the clock with 176 ps to spare.
+- The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports. On the tree before the data buffer it put the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
 - The suspect table sees the corrected errors that leave the error queue, so a report that the queue drops is not counted there. `ErrSuspectFull` shares the ingress slot of the error queue and waits while an ingress error is reported.
