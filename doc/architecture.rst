@@ -178,6 +178,71 @@ A read that finds no way that its partition may allocate is served from memory w
 
 ``kls_wb_bound`` keeps the limits of four such entries per partition and seven in all. It marks each entry that a no-allocate unique read reserves at S3, with the partition, and releases the mark when the writeback buffer shows the entry free again. Its full flags are registered and include the reservation of the cycle before, so two passes in consecutive cycles never both take the last entry. A pass that meets a limit sleeps as if no entry were free, but with its own sleep reason. The trackers that sleep for that reason wake when an entry of their partition frees, or when any marked entry frees while all seven were taken. They do not take the wake-ups of the shared entries, so a flooding partition does not keep the other partitions' passes out of S0.
 
+Data buffer
+-----------
+
+The line buffers of the trackers and the data of the writeback entries share one data buffer per slice, ``kls_data_buf``. It holds 64 line slots: slot t belongs to tracker t (0 to 47) and slot 48 + e to writeback entry e. The slots are stored in four banks, and bank b holds beat b of every slot, so beats of different index move in parallel and a whole line can be read in one cycle. Each bank is a 64 x 289-bit ``kls_ram_1r1w``, which the RAM wrapper builds from ``fakeregfile_64x64`` macros. A bank word is one beat as four 72-bit SECDED code words (64 data bits and 8 check bits each, the code of the data array) with a poison bit beside them. The buffer encodes a beat at its bank's write port and corrects it at every reader, so an upset in the buffer is corrected or poisoned on the way out like an array error and is reported with the slot and reader. Only the staging registers and small queues around the banks are flip-flops.
+
+Each bank takes one write and one read per cycle. A line write has no fixed cycle: it completes bank by bank, each beat when its bank's write port is free, so a line never takes all four write ports at once and never stops a beat stream. The writes come from four places:
+
+* Memory read beats and I/O write beats, each in a two-entry queue per bank. The ready of the AXI R channel and of the I/O write-data channel follows the queue of the bank that the beat goes to.
+* Pulled core lines, in a skid register of one line. The ready of the core write-data channel is low while the register holds a line.
+* The line queue, four lines deep. It takes the lines of the S5 read (victim data for a writeback entry, an array line for an I/O read, a corrected hit line for its scrub, a line copied between slots) and snoop-ack data. Its space is reserved at S3 with the operation's other resources, and the space for ack data with the snoop slot, so a line is never refused. When an S5 line and an ack line arrive in one cycle, the S5 line goes first. Each bank writes the queue's lines in queue order, so a slot receives its lines in the order in which they were produced.
+
+A slot counts as complete only when every write into it has reached its bank. No reader of the buffer starts on a slot before that, and a tracker offers a pass that reads its slot only once the slot is complete.
+
+Every copy of a line from one slot to another is made by a pipeline pass, which reads the source slot at S3 and sends the line into the line queue at S5 for the destination slot. This covers forwarding from a writeback entry, an I/O write or a no-allocate line that becomes a memory write, a denied stash, and every other move between a tracker and a writeback entry. Because the read happens at S3 of a pass that still holds the source, a writeback entry cannot free and be taken again before its line has been copied.
+
+The S3 read is the only read that takes all four banks in one cycle. A fill, completion or scrub pass has its line at S4 for the data-array write, and a copy pass has its line at S4 on its way to the line queue. The read address is the pass's tracker or writeback slot, which S2 registers, so S3 adds only the bank read enables. The core data channel (a whole line), the AXI W channel and the I/O response (a beat per transfer) read bank by bank behind the S3 read, each into an output queue of its own, so a lost arbitration cycle leaves no gap on a streaming channel.
+
+The poison bits of a line in the array are kept in its tag entry. A fill or completion pass writes the poison bits that it read from the buffer into the tag, and a beat that the buffer found uncorrectable is written poisoned.
+
+Unit behaviour at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This section gives what a testbench needs to model ``kls_data_buf`` from its ports. Slot numbers run from 0 to 63 in the small and full builds, banks and beat indices from 0 to 3. All ready and status outputs are driven from flip-flops, except ``slot_busy_o`` and the data outputs of the S3 read, which are decoded from flip-flops and RAM outputs without any input of the same cycle.
+
+=====================  ===  ====================================================================
+Port group             Dir  Description
+=====================  ===  ====================================================================
+``rbeat_*``            in   memory read beat: slot, beat index, data, poison
+``rbeat_ready_o[b]``   out  the memory beat queue of bank b has a free entry
+``iobeat_*``           in   I/O write beat: slot, beat index, data, poison
+``iobeat_ready_o[b]``  out  the I/O beat queue of bank b has a free entry
+``cline_*``            in   pulled core line: slot, four beats, four poison bits
+``cline_ready_o``      out  the skid register is empty
+``line_avail_o``       out  at least two line-queue entries are neither filled nor reserved
+``line_reserve_i``     in   line-queue entries reserved in this cycle, 0 to 2
+``line_release_i``     in   one reservation given back unused
+``pline_*``            in   S5 line into the line queue: slot, four beats, four poison bits
+``aline_*``            in   snoop-ack line into the line queue, behind an S5 line of the cycle
+``slot_busy_o``        out  per slot, a write is still on its way to the banks
+``pipe_rd_*``          in   S3 read of a whole slot, data and poison out in the next cycle
+``core_rd_*``          in   request of a whole line for the core data channel
+``core_out_*``         out  whole line with four poison bits, valid-ready
+``w_rd_*``             in   request of a line for the AXI W channel
+``w_out_*``            out  beats 0 to 3 with poison and last, valid-ready
+``io_rd_*``            in   request of a line for the I/O response
+``io_out_*``           out  beats 0 to 3 with beat index, poison and last, valid-ready
+``error_*``            out  ECC error report: uncorrectable flag, slot and reader
+=====================  ===  ====================================================================
+
+A memory beat transfers in a cycle in which ``rbeat_valid_i`` and ``rbeat_ready_o[rbeat_index_i]`` are both high, and an I/O beat in the same way on the ``iobeat`` ports. A ready bit is high when its bank's queue held fewer than two beats at the start of the cycle, so a beat that leaves the queue in a cycle frees its entry for the next cycle. A pulled line transfers when ``cline_valid_i`` and ``cline_ready_o`` are high. ``cline_ready_o`` falls in the cycle after a transfer and rises in the cycle after the last of the line's four beats is written.
+
+The line queue is never refused. ``line_reserve_i`` may be nonzero only in a cycle in which ``line_avail_o`` is high, and each line written on ``pline`` or ``aline`` uses one reservation made in an earlier cycle. ``line_release_i`` returns a reservation that will not be used. Both lines of one cycle may use reservations of that cycle's predecessors only. An entry counts as free from the cycle after its fourth beat is written.
+
+Each bank writes at most one beat per cycle. When several wait for one bank, the memory beat queue goes first, then the I/O beat queue, then the line queue, then the skid register. Beats of one source reach a bank in the order in which they transferred, and the line queue writes its lines in queue order in every bank, so lines written through it land in each slot in the order in which they entered. Writes of two different sources to one slot are not ordered against each other, and a user must not have such writes outstanding at the same time.
+
+``slot_busy_o[s]`` is high from the cycle after a write to slot s transfers until the cycle in which the last such write is written to its bank, that cycle included. A read of a slot in a cycle in which its busy bit is low returns every write that transferred before that cycle. A line-queue reservation does not make a slot busy.
+
+The S3 read (``pipe_rd_valid_i``) reads all four banks of ``pipe_rd_slot_i`` in its cycle. ``pipe_rd_data_o`` and ``pipe_rd_poison_o`` are valid in the next cycle only. The slot must not be busy in the cycle of the read. The S3 read always takes the read ports of all four banks, and the bank readers lose that cycle.
+
+The three bank readers (core data, AXI W and I/O read data) each take requests for a whole slot on a valid-ready port whose ready is high while the reader's two-entry request queue has room. A reader serves its requests in order and reads beats 0 to 3 in order, one per cycle at most. It reads a beat in a cycle in which the slot is not busy, no S3 read takes the bank, it wins the bank's round robin among the readers that want that bank, and its output has room for the beat. The W and I/O readers hold up to four beats in their output queues and send them in order on their ``out`` ports, with ``last`` on beat 3. The core reader holds one line and offers it when all four beats are in. Without conflicts, the first beat of a request is offered three cycles after the request transfers, a W or I/O reader sends one beat per cycle, and the core reader offers its line six cycles after the request. A request's data is the slot's content at the time of each beat's read, so a user must not write a slot between requesting its read and taking the last beat.
+
+Every read is checked and corrected per 64-bit word. A beat with a single-bit error in any word is returned corrected. A beat with an uncorrectable word is returned with its poison bit set, and its data is then undefined. A beat keeps the poison bit that was written with it. A read with an error is reported on ``error_valid_o`` two cycles after the read, with ``error_uncorrectable_o``, the slot and the reader (0 S3 read, 1 core data, 2 AXI W, 3 I/O read data). The buffer makes one report per cycle. When several reads of one cycle have errors, it reports the first uncorrectable one in bank order, else the first corrected one, and the others of that cycle are not reported. The slice logs the reports as ``ErrBufCorrected`` and ``ErrBufPoisoned``.
+
+Reset empties every queue, the skid register, the reservations, the request queues and the output queues, so after reset every ready bit and ``line_avail_o`` are high and every busy bit is low. The banks are not reset, and a slot holds undefined data until it is written.
+
 Hazards
 -------
 
