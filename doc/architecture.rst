@@ -187,7 +187,9 @@ Each bank takes one write and one read per cycle. A line write has no fixed cycl
 
 * Memory read beats and I/O write beats, each in a two-entry queue per bank. The ready of the AXI R channel and of the I/O write-data channel follows the queue of the bank that the beat goes to.
 * Pulled core lines, in a skid register of one line. The ready of the core write-data channel is low while the register holds a line.
-* The line queue, four lines deep. It takes the lines of the S5 read (victim data for a writeback entry, an array line for an I/O read, a corrected hit line for its scrub, a line copied between slots) and snoop-ack data. Its space is reserved at S3 with the operation's other resources, and the space for ack data with the snoop slot, so a line is never refused. When an S5 line and an ack line arrive in one cycle, the S5 line goes first. Each bank writes the queue's lines in queue order, so a slot receives its lines in the order in which they were produced.
+* The line queue, four lines deep. It takes the lines of the S5 read (victim data for a writeback entry, an array line for an I/O read, a corrected hit line for its scrub, a line copied between slots) and snoop-ack data. When an S5 line and an ack line arrive in one cycle, the S5 line goes first. Each bank writes the queue's lines in queue order, so a slot receives its lines in the order in which they were produced.
+
+The line queue must never refuse a line. The space of an S5 line is reserved at S3 with the operation's other resources, and S3 reserves only while two entries are free. Ack lines take no reservation, because an ack can arrive at any time after its snoop has left. Instead, the line queue writes ahead of every other source in every bank, so it drains one line in every cycle in which it holds one. With at most one ack line a cycle, the entry that S3 leaves free is therefore always there for it.
 
 A slot counts as complete only when every write into it has reached its bank. No reader of the buffer starts on a slot before that, and a tracker offers a pass that reads its slot only once the slot is complete.
 
@@ -212,10 +214,10 @@ Port group             Dir  Description
 ``cline_*``            in   pulled core line: slot, four beats, four poison bits
 ``cline_ready_o``      out  the skid register is empty
 ``line_avail_o``       out  at least two line-queue entries are neither filled nor reserved
-``line_reserve_i``     in   line-queue entries reserved in this cycle, 0 to 2
+``line_reserve_i``     in   one line-queue entry reserved in this cycle, for an S5 line
 ``line_release_i``     in   one reservation given back unused
 ``pline_*``            in   S5 line into the line queue: slot, four beats, four poison bits
-``aline_*``            in   snoop-ack line into the line queue, behind an S5 line of the cycle
+``aline_*``            in   snoop-ack line into the line queue, behind an S5 line, no reservation
 ``slot_busy_o``        out  per slot, a write is still on its way to the banks
 ``pipe_rd_*``          in   S3 read of a whole slot, data and poison out in the next cycle
 ``core_rd_*``          in   request of a whole line for the core data channel
@@ -229,9 +231,9 @@ Port group             Dir  Description
 
 A memory beat transfers in a cycle in which ``rbeat_valid_i`` and ``rbeat_ready_o[rbeat_index_i]`` are both high, and an I/O beat in the same way on the ``iobeat`` ports. A ready bit is high when its bank's queue held fewer than two beats at the start of the cycle, so a beat that leaves the queue in a cycle frees its entry for the next cycle. A pulled line transfers when ``cline_valid_i`` and ``cline_ready_o`` are high. ``cline_ready_o`` falls in the cycle after a transfer and rises in the cycle after the last of the line's four beats is written.
 
-The line queue is never refused. ``line_reserve_i`` may be nonzero only in a cycle in which ``line_avail_o`` is high, and each line written on ``pline`` or ``aline`` uses one reservation made in an earlier cycle. ``line_release_i`` returns a reservation that will not be used. Both lines of one cycle may use reservations of that cycle's predecessors only. An entry counts as free from the cycle after its fourth beat is written.
+The line queue is never refused. ``line_reserve_i`` may be high only in a cycle in which ``line_avail_o`` is high, and each line written on ``pline`` uses one reservation made in an earlier cycle. ``line_release_i`` returns a reservation that will not be used. A line on ``aline`` uses no reservation, and at most one arrives per cycle. An entry counts as free from the cycle after its fourth beat is written, and ``line_avail_o`` is high while the entries that are neither filled nor reserved number at least two.
 
-Each bank writes at most one beat per cycle. When several wait for one bank, the memory beat queue goes first, then the I/O beat queue, then the line queue, then the skid register. Beats of one source reach a bank in the order in which they transferred, and the line queue writes its lines in queue order in every bank, so lines written through it land in each slot in the order in which they entered. Writes of two different sources to one slot are not ordered against each other, and a user must not have such writes outstanding at the same time.
+Each bank writes at most one beat per cycle. When several wait for one bank, the line queue goes first, then the memory beat queue, then the I/O beat queue, then the skid register. In every cycle, each bank writes the next line-queue beat that it has not written, so the line queue drains one line per cycle. Beats of one source reach a bank in the order in which they transferred, and the line queue writes its lines in queue order in every bank, so lines written through it land in each slot in the order in which they entered. Writes of two different sources to one slot are not ordered against each other, and a user must not have such writes outstanding at the same time.
 
 ``slot_busy_o[s]`` is high from the cycle after a write to slot s transfers until the cycle in which the last such write is written to its bank, that cycle included. A read of a slot in a cycle in which its busy bit is low returns every write that transferred before that cycle. A line-queue reservation does not make a slot busy.
 

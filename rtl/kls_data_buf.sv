@@ -35,9 +35,9 @@ module kls_data_buf #(
     output logic                          cline_ready_o,
 
     // Line queue reservations
-    output logic       line_avail_o,
-    input  logic [1:0] line_reserve_i,
-    input  logic       line_release_i,
+    output logic line_avail_o,
+    input  logic line_reserve_i,
+    input  logic line_release_i,
 
     // Line queue writes, S5 lines ahead of ack lines
     input logic                          pline_valid_i,
@@ -94,5 +94,770 @@ module kls_data_buf #(
     output logic [SlotWidth-1:0] error_slot_o,
     output logic [          1:0] error_reader_o
 );
+
+  localparam int unsigned Words = kls_pkg::WordsPerBeat;
+  localparam int unsigned WordWidth = kls_pkg::WordWidth;
+  localparam int unsigned CheckWidth = kls_lib_pkg::kls_secded_check_width(WordWidth);
+  localparam int unsigned CodeWidth = WordWidth + CheckWidth;
+  localparam int unsigned BankWidth = Words * CodeWidth + 1;
+  localparam int unsigned BeatQueueDepth = 2;
+  localparam int unsigned LineDepth = 4;
+  localparam int unsigned LinePtrWidth = $clog2(LineDepth);
+  localparam int unsigned LineCountWidth = $clog2(LineDepth + 1);
+  localparam int unsigned Readers = 3;
+  localparam int unsigned RequestDepth = 2;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned CoreOutDepth = 2;
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [BeatIndexWidth-1:0] beat_index_t;
+  typedef logic [kls_pkg::BeatWidth-1:0] beat_t;
+  typedef logic [Beats-1:0][kls_pkg::BeatWidth-1:0] beats_t;
+  typedef logic [BankWidth-1:0] bank_word_t;
+  typedef logic [LinePtrWidth-1:0] line_ptr_t;
+  typedef logic [LineCountWidth-1:0] line_count_t;
+
+  typedef struct packed {
+    slot_t slot;
+    logic  poison;
+    beat_t data;
+  } beat_entry_t;
+
+  typedef struct packed {
+    slot_t            slot;
+    logic [Beats-1:0] poison;
+    beats_t           data;
+  } line_entry_t;
+
+  typedef struct packed {
+    logic  poison;
+    beat_t data;
+  } out_beat_t;
+
+  // Reader numbers in error reports, and the bank read owners
+  typedef enum logic [1:0] {
+    ReaderPipe = 2'd0,
+    ReaderCore = 2'd1,
+    ReaderW    = 2'd2,
+    ReaderIo   = 2'd3
+  } reader_e;
+
+  if (Slots > (1 << SlotWidth) || Slots > 64) begin : gen_slot_check
+    $error("kls_data_buf: %0d slots do not fit the buffer", Slots);
+  end
+
+  // Per-bank beat queues
+  beat_entry_t [Beats-1:0][BeatQueueDepth-1:0] rq_q;
+  logic        [Beats-1:0][BeatQueueDepth-1:0] rq_valid_q;
+  beat_entry_t [Beats-1:0][BeatQueueDepth-1:0] ioq_q;
+  logic        [Beats-1:0][BeatQueueDepth-1:0] ioq_valid_q;
+  logic        [Beats-1:0]                     rq_push;
+  logic        [Beats-1:0]                     rq_pop;
+  logic        [Beats-1:0]                     ioq_push;
+  logic        [Beats-1:0]                     ioq_pop;
+  beat_entry_t                                 rbeat_entry;
+  beat_entry_t                                 iobeat_entry;
+
+  assign rbeat_entry  = '{slot: rbeat_slot_i, poison: rbeat_poison_i, data: rbeat_data_i};
+  assign iobeat_entry = '{slot: iobeat_slot_i, poison: iobeat_poison_i, data: iobeat_data_i};
+
+  for (genvar bank = 0; bank < Beats; bank++) begin : gen_beat_queue
+    assign rbeat_ready_o[bank] = !rq_valid_q[bank][BeatQueueDepth-1];
+    assign iobeat_ready_o[bank] = !ioq_valid_q[bank][BeatQueueDepth-1];
+    assign rq_push[bank] = rbeat_valid_i && rbeat_ready_o[bank] &&
+        rbeat_index_i == beat_index_t'(bank);
+    assign ioq_push[bank] = iobeat_valid_i && iobeat_ready_o[bank] &&
+        iobeat_index_i == beat_index_t'(bank);
+  end
+
+  // Shift the beat queues towards entry 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_valid_q  <= '0;
+      ioq_valid_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Beats; bank++) begin
+        rq_valid_q[bank]  <= next_valid(rq_valid_q[bank], rq_push[bank], rq_pop[bank]);
+        ioq_valid_q[bank] <= next_valid(ioq_valid_q[bank], ioq_push[bank], ioq_pop[bank]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < Beats; bank++) begin
+      if (rq_pop[bank]) begin
+        rq_q[bank][0] <= rq_q[bank][1];
+      end
+      if (rq_push[bank]) begin
+        rq_q[bank][push_place(rq_valid_q[bank], rq_pop[bank])] <= rbeat_entry;
+      end
+      if (ioq_pop[bank]) begin
+        ioq_q[bank][0] <= ioq_q[bank][1];
+      end
+      if (ioq_push[bank]) begin
+        ioq_q[bank][push_place(ioq_valid_q[bank], ioq_pop[bank])] <= iobeat_entry;
+      end
+    end
+  end
+
+  function automatic logic [BeatQueueDepth-1:0] next_valid(logic [BeatQueueDepth-1:0] valid,
+                                                           logic push, logic pop);
+    logic [BeatQueueDepth-1:0] shifted;
+    shifted = pop ? {1'b0, valid[BeatQueueDepth-1:1]} : valid;
+    if (push) begin
+      shifted = {shifted[BeatQueueDepth-2:0], 1'b1};
+    end
+    return shifted;
+  endfunction
+
+  function automatic logic push_place(logic [BeatQueueDepth-1:0] valid, logic pop);
+    return pop ? valid[1] : valid[0];
+  endfunction
+
+  // Skid register for a pulled line
+  logic                    skid_valid_q;
+  line_entry_t             skid_q;
+  logic        [Beats-1:0] skid_left_q;
+  logic        [Beats-1:0] skid_write;
+  logic                    cline_take;
+
+  assign cline_ready_o = !skid_valid_q;
+  assign cline_take = cline_valid_i && cline_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      skid_left_q  <= '0;
+    end else if (cline_take) begin
+      skid_valid_q <= 1'b1;
+      skid_left_q  <= '1;
+    end else begin
+      skid_left_q  <= skid_left_q & ~skid_write;
+      skid_valid_q <= (skid_left_q & ~skid_write) != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cline_take) begin
+      skid_q <= '{slot: cline_slot_i, poison: cline_poison_i, data: cline_data_i};
+    end
+  end
+
+  // Line queue with one read pointer per bank
+  line_entry_t [LineDepth-1:0]            line_q;
+  logic        [LineDepth-1:0][Beats-1:0] line_left_q;
+  line_ptr_t                              line_head_q;
+  line_ptr_t                              line_tail_q;
+  line_count_t                            line_used_q;
+  line_count_t                            line_reserved_q;
+  line_ptr_t   [    Beats-1:0]            line_bank_ptr_q;
+  logic        [    Beats-1:0]            line_bank_valid;
+  logic        [    Beats-1:0]            line_write;
+  logic                                   line_pop;
+  line_count_t                            line_pushes;
+  line_count_t                            line_free;
+
+  assign line_pushes = line_count_t'(pline_valid_i) + line_count_t'(aline_valid_i);
+  assign line_free = line_count_t'(LineDepth) - line_used_q - line_reserved_q;
+  assign line_avail_o = line_free >= line_count_t'(2);
+  assign line_pop = (line_used_q != '0) && ((line_left_q[line_head_q] & ~line_write) == '0);
+
+  for (genvar bank = 0; bank < Beats; bank++) begin : gen_line_bank
+    assign line_bank_valid[bank] = line_left_q[line_bank_ptr_q[bank]][bank];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_left_q     <= '0;
+      line_head_q     <= '0;
+      line_tail_q     <= '0;
+      line_used_q     <= '0;
+      line_reserved_q <= '0;
+      line_bank_ptr_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Beats; bank++) begin
+        if (line_write[bank]) begin
+          line_left_q[line_bank_ptr_q[bank]][bank] <= 1'b0;
+          line_bank_ptr_q[bank] <= line_bank_ptr_q[bank] + 1'b1;
+        end
+      end
+      if (pline_valid_i) begin
+        line_left_q[line_tail_q] <= '1;
+      end
+      if (aline_valid_i) begin
+        line_left_q[line_tail_q+line_ptr_t'(pline_valid_i)] <= '1;
+      end
+      line_tail_q <= line_tail_q + line_ptr_t'(line_pushes);
+      line_head_q <= line_head_q + line_ptr_t'(line_pop);
+      line_used_q <= line_used_q + line_pushes - line_count_t'(line_pop);
+      line_reserved_q <= line_reserved_q + line_count_t'(line_reserve_i) -
+          line_count_t'(pline_valid_i) - line_count_t'(line_release_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pline_valid_i) begin
+      line_q[line_tail_q] <= '{slot: pline_slot_i, poison: pline_poison_i, data: pline_data_i};
+    end
+    if (aline_valid_i) begin
+      line_q[line_tail_q+line_ptr_t'(pline_valid_i)] <= '{
+          slot: aline_slot_i,
+          poison: aline_poison_i,
+          data: aline_data_i
+      };
+    end
+  end
+
+  // Pick one write per bank, the line queue first
+  // Ack lines take no reservation. The line queue drains a line in every cycle in which it holds
+  // one, and S3 reserves only while two entries are free, so an ack line always finds room.
+  logic       [Beats-1:0] bank_we;
+  slot_t      [Beats-1:0] bank_waddr;
+  logic       [Beats-1:0] write_poison;
+  beat_t      [Beats-1:0] write_data;
+  bank_word_t [Beats-1:0] bank_wdata;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Beats; bank++) begin
+      rq_pop[bank]       = 1'b0;
+      ioq_pop[bank]      = 1'b0;
+      line_write[bank]   = 1'b0;
+      skid_write[bank]   = 1'b0;
+      bank_we[bank]      = 1'b1;
+      bank_waddr[bank]   = skid_q.slot;
+      write_poison[bank] = skid_q.poison[bank];
+      write_data[bank]   = skid_q.data[bank];
+      if (line_bank_valid[bank]) begin
+        line_write[bank]   = 1'b1;
+        bank_waddr[bank]   = line_q[line_bank_ptr_q[bank]].slot;
+        write_poison[bank] = line_q[line_bank_ptr_q[bank]].poison[bank];
+        write_data[bank]   = line_q[line_bank_ptr_q[bank]].data[bank];
+      end else if (rq_valid_q[bank][0]) begin
+        rq_pop[bank]       = 1'b1;
+        bank_waddr[bank]   = rq_q[bank][0].slot;
+        write_poison[bank] = rq_q[bank][0].poison;
+        write_data[bank]   = rq_q[bank][0].data;
+      end else if (ioq_valid_q[bank][0]) begin
+        ioq_pop[bank]      = 1'b1;
+        bank_waddr[bank]   = ioq_q[bank][0].slot;
+        write_poison[bank] = ioq_q[bank][0].poison;
+        write_data[bank]   = ioq_q[bank][0].data;
+      end else if (skid_left_q[bank]) begin
+        skid_write[bank] = 1'b1;
+      end else begin
+        bank_we[bank] = 1'b0;
+      end
+    end
+  end
+
+  // Encode each beat at its bank
+  for (genvar bank = 0; bank < Beats; bank++) begin : gen_encode
+    for (genvar word = 0; word < Words; word++) begin : gen_word
+      logic [ WordWidth-1:0] data_word;
+      logic [CheckWidth-1:0] check_word;
+
+      assign data_word = write_data[bank][word*WordWidth+:WordWidth];
+
+      kls_secded_enc #(
+          .DataWidth(WordWidth)
+      ) u_enc (
+          .data_i (data_word),
+          .check_o(check_word)
+      );
+
+      assign bank_wdata[bank][word*CodeWidth+:CodeWidth] = {check_word, data_word};
+    end
+    assign bank_wdata[bank][BankWidth-1] = write_poison[bank];
+  end
+
+  // Mark slots with writes on their way
+  always_comb begin
+    slot_busy_o = '0;
+    for (int unsigned bank = 0; bank < Beats; bank++) begin
+      for (int unsigned place = 0; place < BeatQueueDepth; place++) begin
+        if (rq_valid_q[bank][place]) begin
+          slot_busy_o[rq_q[bank][place].slot] = 1'b1;
+        end
+        if (ioq_valid_q[bank][place]) begin
+          slot_busy_o[ioq_q[bank][place].slot] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned entry = 0; entry < LineDepth; entry++) begin
+      if (line_left_q[entry] != '0) begin
+        slot_busy_o[line_q[entry].slot] = 1'b1;
+      end
+    end
+    if (skid_valid_q) begin
+      slot_busy_o[skid_q.slot] = 1'b1;
+    end
+  end
+
+  // Reader request queues
+  slot_t       [Readers-1:0][RequestDepth-1:0] request_q;
+  logic        [Readers-1:0][RequestDepth-1:0] request_valid_q;
+  logic        [Readers-1:0]                   request_push;
+  slot_t       [Readers-1:0]                   request_slot;
+  logic        [Readers-1:0]                   request_pop;
+  logic        [Readers-1:0]                   request_ready;
+  beat_index_t [Readers-1:0]                   next_beat_q;
+
+  assign request_push[0] = core_rd_valid_i && request_ready[0];
+  assign request_push[1] = w_rd_valid_i && request_ready[1];
+  assign request_push[2] = io_rd_valid_i && request_ready[2];
+  assign request_slot[0] = core_rd_slot_i;
+  assign request_slot[1] = w_rd_slot_i;
+  assign request_slot[2] = io_rd_slot_i;
+  assign core_rd_ready_o = request_ready[0];
+  assign w_rd_ready_o = request_ready[1];
+  assign io_rd_ready_o = request_ready[2];
+
+  for (genvar reader = 0; reader < Readers; reader++) begin : gen_request
+    assign request_ready[reader] = !request_valid_q[reader][RequestDepth-1];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_valid_q <= '0;
+    end else begin
+      for (int unsigned reader = 0; reader < Readers; reader++) begin
+        request_valid_q[reader] <=
+            next_valid(request_valid_q[reader], request_push[reader], request_pop[reader]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned reader = 0; reader < Readers; reader++) begin
+      if (request_pop[reader]) begin
+        request_q[reader][0] <= request_q[reader][1];
+      end
+      if (request_push[reader]) begin
+        request_q[reader][push_place(request_valid_q[reader], request_pop[reader])] <=
+            request_slot[reader];
+      end
+    end
+  end
+
+  // Decide which readers may read their next beat
+  logic [Readers-1:0] reader_room;
+  logic [Readers-1:0] reader_wants;
+  logic [Readers-1:0] reader_grant;
+  logic [Readers-1:0] inflight_q;
+
+  for (genvar reader = 0; reader < Readers; reader++) begin : gen_wants
+    assign reader_wants[reader] = request_valid_q[reader][0] && reader_room[reader] &&
+        !slot_busy_o[request_q[reader][0]];
+  end
+
+  // Grant each bank's read port, the S3 read first, then round robin
+  logic    [Beats-1:0][1:0] bank_last_q;
+  logic    [Beats-1:0]      bank_re;
+  slot_t   [Beats-1:0]      bank_raddr;
+  reader_e [Beats-1:0]      bank_owner;
+
+  always_comb begin
+    reader_grant = '0;
+    for (int unsigned bank = 0; bank < Beats; bank++) begin
+      logic [Readers-1:0] asking;
+      logic found;
+      bank_re[bank]    = pipe_rd_valid_i;
+      bank_raddr[bank] = pipe_rd_slot_i;
+      bank_owner[bank] = ReaderPipe;
+      found            = 1'b0;
+      for (int unsigned reader = 0; reader < Readers; reader++) begin
+        asking[reader] = reader_wants[reader] && next_beat_q[reader] == beat_index_t'(bank);
+      end
+      if (!pipe_rd_valid_i) begin
+        for (int unsigned reader = 0; reader < Readers; reader++) begin
+          if (!found && asking[reader] && reader > 32'(bank_last_q[bank])) begin
+            found                = 1'b1;
+            reader_grant[reader] = 1'b1;
+            bank_re[bank]        = 1'b1;
+            bank_raddr[bank]     = request_q[reader][0];
+            bank_owner[bank]     = reader_e'(reader + 1);
+          end
+        end
+        for (int unsigned reader = 0; reader < Readers; reader++) begin
+          if (!found && asking[reader] && reader <= 32'(bank_last_q[bank])) begin
+            found                = 1'b1;
+            reader_grant[reader] = 1'b1;
+            bank_re[bank]        = 1'b1;
+            bank_raddr[bank]     = request_q[reader][0];
+            bank_owner[bank]     = reader_e'(reader + 1);
+          end
+        end
+      end
+    end
+  end
+
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned bank = 0; bank < Beats; bank++) begin
+        bank_last_q[bank] <= 2'(Readers - 1);
+      end
+      next_beat_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Beats; bank++) begin
+        for (int unsigned reader = 0; reader < Readers; reader++) begin
+          if (!pipe_rd_valid_i && reader_grant[reader] &&
+              next_beat_q[reader] == beat_index_t'(bank)) begin
+            bank_last_q[bank] <= 2'(reader);
+          end
+        end
+      end
+      for (int unsigned reader = 0; reader < Readers; reader++) begin
+        if (reader_grant[reader]) begin
+          next_beat_q[reader] <= next_beat_q[reader] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar reader = 0; reader < Readers; reader++) begin : gen_pop
+    assign request_pop[reader] = reader_grant[reader] &&
+        next_beat_q[reader] == beat_index_t'(Beats - 1);
+  end
+
+  // Banks
+  bank_word_t [Beats-1:0] bank_rdata;
+
+  for (genvar bank = 0; bank < Beats; bank++) begin : gen_bank
+    kls_ram_1r1w #(
+        .Depth(Slots),
+        .Width(BankWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .re_i   (bank_re[bank]),
+        .raddr_i(bank_raddr[bank]),
+        .rdata_o(bank_rdata[bank]),
+        .we_i   (bank_we[bank]),
+        .waddr_i(bank_waddr[bank]),
+        .wdata_i(bank_wdata[bank])
+    );
+  end
+
+  // Remember who read each bank
+  logic    [Beats-1:0] read_valid_q;
+  reader_e [Beats-1:0] read_owner_q;
+  slot_t   [Beats-1:0] read_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= '0;
+      read_owner_q <= {Beats{ReaderPipe}};
+      read_slot_q  <= '0;
+    end else begin
+      read_valid_q <= bank_re;
+      read_owner_q <= bank_owner;
+      read_slot_q  <= bank_raddr;
+    end
+  end
+
+  // Correct each bank's read
+  beats_t             read_data;
+  logic   [Beats-1:0] read_poison;
+  logic   [Beats-1:0] read_corrected;
+  logic   [Beats-1:0] read_uncorrectable;
+
+  for (genvar bank = 0; bank < Beats; bank++) begin : gen_decode
+    logic [Words-1:0] single_error;
+    logic [Words-1:0] double_error;
+    logic [Words-1:0][CheckWidth-1:0] syndrome;
+
+    for (genvar word = 0; word < Words; word++) begin : gen_word
+      kls_secded_dec #(
+          .DataWidth(WordWidth)
+      ) u_dec (
+          .data_i        (bank_rdata[bank][word*CodeWidth+:WordWidth]),
+          .check_i       (bank_rdata[bank][word*CodeWidth+WordWidth+:CheckWidth]),
+          .data_o        (read_data[bank][word*WordWidth+:WordWidth]),
+          .syndrome_o    (syndrome[word]),
+          .single_error_o(single_error[word]),
+          .double_error_o(double_error[word])
+      );
+    end
+
+    assign read_uncorrectable[bank] = read_valid_q[bank] && (|double_error);
+    assign read_corrected[bank] = read_valid_q[bank] && (|single_error) && !(|double_error);
+    assign read_poison[bank] = bank_rdata[bank][BankWidth-1] || (|double_error);
+
+    logic unused_syndrome;
+    assign unused_syndrome = ^syndrome;
+  end
+
+  assign pipe_rd_data_o   = read_data;
+  assign pipe_rd_poison_o = read_poison;
+
+  // Route each reader's beat
+  logic        [Readers-1:0] landed;
+  out_beat_t   [Readers-1:0] landed_beat;
+  beat_index_t [Readers-1:0] landed_index;
+
+  always_comb begin
+    landed       = '0;
+    landed_beat  = '0;
+    landed_index = '0;
+    for (int unsigned bank = 0; bank < Beats; bank++) begin
+      for (int unsigned reader = 0; reader < Readers; reader++) begin
+        if (read_valid_q[bank] && read_owner_q[bank] == reader_e'(reader + 1)) begin
+          landed[reader]       = 1'b1;
+          landed_beat[reader]  = '{poison: read_poison[bank], data: read_data[bank]};
+          landed_index[reader] = beat_index_t'(bank);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+    end else begin
+      inflight_q <= reader_grant;
+    end
+  end
+
+  // Core output, two beats deep in each bank position
+  out_beat_t   [Beats-1:0][CoreOutDepth-1:0] core_out_q;
+  logic        [Beats-1:0][CoreOutDepth-1:0] core_out_valid_q;
+  logic        [Beats-1:0]                   core_push;
+  logic                                      core_pop;
+  logic        [Beats-1:0]                   core_slot_room;
+  beat_index_t                               landed_index_next_q;
+
+  assign core_out_valid_o = core_out_valid_q[0][0] && core_out_valid_q[1][0] &&
+      core_out_valid_q[2][0] && core_out_valid_q[3][0];
+  assign core_pop = core_out_valid_o && core_out_ready_i;
+
+  for (genvar bank = 0; bank < Beats; bank++) begin : gen_core_out
+    assign core_push[bank] = landed[0] && landed_index[0] == beat_index_t'(bank);
+    assign core_out_data_o[bank*kls_pkg::BeatWidth+:kls_pkg::BeatWidth] = core_out_q[bank][0].data;
+    assign core_out_poison_o[bank] = core_out_q[bank][0].poison;
+    // Count a beat in flight to this position against its room
+    assign core_slot_room[bank] = !core_out_valid_q[bank][CoreOutDepth-1] &&
+        !(core_out_valid_q[bank][0] && inflight_q[0] &&
+          landed_index_next_q == beat_index_t'(bank));
+  end
+
+  always_ff @(posedge clk_i) begin
+    landed_index_next_q <= next_beat_q[0];
+  end
+
+  assign reader_room[0] = core_slot_room[next_beat_q[0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_out_valid_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Beats; bank++) begin
+        core_out_valid_q[bank] <= next_valid(core_out_valid_q[bank], core_push[bank], core_pop);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < Beats; bank++) begin
+      if (core_pop) begin
+        core_out_q[bank][0] <= core_out_q[bank][1];
+      end
+      if (core_push[bank]) begin
+        core_out_q[bank][push_place(core_out_valid_q[bank], core_pop)] <= landed_beat[0];
+      end
+    end
+  end
+
+  // W and I/O outputs, four beats in order
+  out_beat_t   [1:0][OutDepth-1:0] beat_out_q;
+  beat_index_t [1:0][OutDepth-1:0] beat_out_index_q;
+  logic        [1:0][OutDepth-1:0] beat_out_valid_q;
+  logic        [1:0]               beat_out_pop;
+
+  assign beat_out_pop[0] = w_out_valid_o && w_out_ready_i;
+  assign beat_out_pop[1] = io_out_valid_o && io_out_ready_i;
+
+  for (genvar port = 0; port < 2; port++) begin : gen_beat_out
+    // Keep one place for the beat in flight
+    assign reader_room[port+1] = inflight_q[port+1] ? !beat_out_valid_q[port][OutDepth-2] :
+        !beat_out_valid_q[port][OutDepth-1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        beat_out_valid_q[port] <= '0;
+      end else begin
+        beat_out_valid_q[port] <=
+            next_out_valid(beat_out_valid_q[port], landed[port+1], beat_out_pop[port]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (beat_out_pop[port]) begin
+        for (int unsigned place = 0; place < OutDepth - 1; place++) begin
+          beat_out_q[port][place]       <= beat_out_q[port][place+1];
+          beat_out_index_q[port][place] <= beat_out_index_q[port][place+1];
+        end
+      end
+      if (landed[port+1]) begin
+        beat_out_q[port][out_place(
+            beat_out_valid_q[port], beat_out_pop[port]
+        )] <= landed_beat[port+1];
+        beat_out_index_q[port][out_place(
+            beat_out_valid_q[port], beat_out_pop[port]
+        )] <= landed_index[port+1];
+      end
+    end
+  end
+
+  function automatic logic [OutDepth-1:0] next_out_valid(logic [OutDepth-1:0] valid, logic push,
+                                                         logic pop);
+    logic [OutDepth-1:0] shifted;
+    shifted = pop ? {1'b0, valid[OutDepth-1:1]} : valid;
+    if (push) begin
+      shifted = {shifted[OutDepth-2:0], 1'b1};
+    end
+    return shifted;
+  endfunction
+
+  function automatic logic [$clog2(OutDepth)-1:0] out_place(logic [OutDepth-1:0] valid, logic pop);
+    logic [OutDepth-1:0] shifted;
+    logic [$clog2(OutDepth)-1:0] place;
+    shifted = pop ? {1'b0, valid[OutDepth-1:1]} : valid;
+    place   = '0;
+    for (int unsigned index = 0; index < OutDepth; index++) begin
+      if (shifted[index]) begin
+        place = $clog2(OutDepth)'(index + 1);
+      end
+    end
+    return place;
+  endfunction
+
+  assign w_out_valid_o   = beat_out_valid_q[0][0];
+  assign w_out_data_o    = beat_out_q[0][0].data;
+  assign w_out_poison_o  = beat_out_q[0][0].poison;
+  assign w_out_last_o    = beat_out_index_q[0][0] == beat_index_t'(Beats - 1);
+  assign io_out_valid_o  = beat_out_valid_q[1][0];
+  assign io_out_data_o   = beat_out_q[1][0].data;
+  assign io_out_index_o  = beat_out_index_q[1][0];
+  assign io_out_poison_o = beat_out_q[1][0].poison;
+  assign io_out_last_o   = beat_out_index_q[1][0] == beat_index_t'(Beats - 1);
+
+  // Report one error a cycle, an uncorrectable one first
+  logic    error_valid_q;
+  logic    error_uncorrectable_q;
+  slot_t   error_slot_q;
+  reader_e error_reader_q;
+  logic    error_found;
+  logic    error_fatal;
+  slot_t   error_slot;
+  reader_e error_reader;
+
+  always_comb begin
+    error_found  = 1'b0;
+    error_fatal  = 1'b0;
+    error_slot   = '0;
+    error_reader = ReaderPipe;
+    for (int bank = Beats - 1; bank >= 0; bank--) begin
+      if (read_corrected[bank] && !(|read_uncorrectable)) begin
+        error_found  = 1'b1;
+        error_slot   = read_slot_q[bank];
+        error_reader = read_owner_q[bank];
+      end
+    end
+    for (int bank = Beats - 1; bank >= 0; bank--) begin
+      if (read_uncorrectable[bank]) begin
+        error_found  = 1'b1;
+        error_fatal  = 1'b1;
+        error_slot   = read_slot_q[bank];
+        error_reader = read_owner_q[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_valid_q         <= 1'b0;
+      error_uncorrectable_q <= 1'b0;
+      error_slot_q          <= '0;
+      error_reader_q        <= ReaderPipe;
+    end else begin
+      error_valid_q         <= error_found;
+      error_uncorrectable_q <= error_fatal;
+      error_slot_q          <= error_slot;
+      error_reader_q        <= error_reader;
+    end
+  end
+
+  assign error_valid_o         = error_valid_q;
+  assign error_uncorrectable_o = error_uncorrectable_q;
+  assign error_slot_o          = error_slot_q;
+  assign error_reader_o        = error_reader_q;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        rbeat_valid_i,
+        iobeat_valid_i,
+        cline_valid_i,
+        pline_valid_i,
+        aline_valid_i,
+        pipe_rd_valid_i,
+        core_rd_valid_i,
+        w_rd_valid_i,
+        io_rd_valid_i,
+        line_reserve_i,
+        line_release_i
+      }
+  ))
+  else $error("kls_data_buf: unknown valid");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_reserve_i |-> line_avail_o)
+  else $error("kls_data_buf: line queue reserved while not available");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_count_t'(pline_valid_i) + line_count_t'(line_release_i) <= line_reserved_q)
+  else $error("kls_data_buf: S5 line written or released without a reservation");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pipe_rd_valid_i |-> !slot_busy_o[pipe_rd_slot_i])
+  else $error("kls_data_buf: S3 read of slot %0d while a write is on its way", pipe_rd_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pipe_rd_valid_i |-> 32'(pipe_rd_slot_i) < Slots)
+  else $error("kls_data_buf: S3 read of slot %0d", pipe_rd_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rbeat_valid_i |-> 32'(rbeat_slot_i) < Slots && !$isunknown(
+      rbeat_index_i
+  ))
+  else $error("kls_data_buf: memory beat for slot %0d", rbeat_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   iobeat_valid_i |-> 32'(iobeat_slot_i) < Slots && !$isunknown(
+      iobeat_index_i
+  ))
+  else $error("kls_data_buf: I/O beat for slot %0d", iobeat_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cline_valid_i |-> 32'(cline_slot_i) < Slots)
+  else $error("kls_data_buf: pulled line for slot %0d", cline_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pline_valid_i |-> 32'(pline_slot_i) < Slots)
+  else $error("kls_data_buf: S5 line for slot %0d", pline_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   aline_valid_i |-> 32'(aline_slot_i) < Slots)
+  else $error("kls_data_buf: ack line for slot %0d", aline_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   core_rd_valid_i |-> 32'(core_rd_slot_i) < Slots)
+  else $error("kls_data_buf: core read of slot %0d", core_rd_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_rd_valid_i |-> 32'(w_rd_slot_i) < Slots)
+  else $error("kls_data_buf: W read of slot %0d", w_rd_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) io_rd_valid_i |-> 32'(io_rd_slot_i) < Slots)
+  else $error("kls_data_buf: I/O read of slot %0d", io_rd_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(line_used_q) <= LineDepth)
+  else $error("kls_data_buf: line queue holds %0d lines", line_used_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   w_out_valid_o && !w_out_ready_i |=> w_out_valid_o && $stable(
+      {w_out_data_o, w_out_poison_o, w_out_last_o}
+  ))
+  else $error("kls_data_buf: W beat changed before it was taken");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   core_out_valid_o && !core_out_ready_i |=> core_out_valid_o && $stable(
+      {core_out_data_o, core_out_poison_o}
+  ))
+  else $error("kls_data_buf: core line changed before it was taken");
+`endif
 
 endmodule

@@ -24,6 +24,7 @@ rtl/kls_tracker.sv
 rtl/kls_maint.sv
 rtl/kls_core.sv
 rtl/kls_data_array.sv
+rtl/kls_data_buf.sv
 rtl/kls_line_buf.sv
 rtl/kls_io_wdata.sv
 rtl/kls_io_rsp.sv

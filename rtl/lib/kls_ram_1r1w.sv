@@ -58,8 +58,13 @@ module kls_ram_1r1w #(
     end else begin : gen_one_row
       assign read_row = '0;
       assign write_row = '0;
-      assign macro_raddr = MacroAddrWidth'(raddr_i);
-      assign macro_waddr = MacroAddrWidth'(waddr_i);
+      // Widen the addresses by assignment, since they may already fill the macro
+      always_comb begin
+        macro_raddr = '0;
+        macro_waddr = '0;
+        macro_raddr[AddrWidth-1:0] = raddr_i;
+        macro_waddr[AddrWidth-1:0] = waddr_i;
+      end
     end
 
     always_comb begin
