@@ -214,12 +214,18 @@ Port group             Dir  Description
 ``cline_*``            in   pulled core line: slot, four beats, four poison bits
 ``cline_ready_o``      out  the skid register is empty
 ``line_avail_o``       out  at least two line-queue entries are neither filled nor reserved
-``line_reserve_i``     in   one line-queue entry reserved in this cycle, for an S5 line
+``line_avail2_o``      out  at least three line-queue entries are neither filled nor reserved
+``line_reserve_i``     in   line-queue entries reserved in this cycle for S5 lines, 0 to 2
 ``line_release_i``     in   one reservation given back unused
 ``pline_*``            in   S5 line into the line queue: slot, four beats, four poison bits
-``aline_*``            in   snoop-ack line into the line queue, behind an S5 line, no reservation
+``fline_*``            in   second S5 line of the cycle (a forwarded line), behind ``pline``
+``aline_*``            in   snoop-ack line into the line queue, last of the cycle, no reservation
 ``slot_busy_o``        out  per slot, a write is still on its way to the banks
-``pipe_rd_*``          in   S3 read of a whole slot, data and poison out in the next cycle
+``pipe_rd_valid_i``    in   S3 read of the whole slot ``pipe_rd_slot_i``
+``pipe_rd_stored_o``   out  poison bits stored with the four beats of ``pipe_rd_slot_i``
+``pipe_rd_data_o``     out  corrected line of the S3 read, in the next cycle only
+``pipe_rd_poison_o``   out  stored poison bits or uncorrectable beats of that read
+``pipe_rd_used_i``     in   in the cycle after an S3 read, report that read's errors
 ``core_rd_*``          in   request of a whole line for the core data channel
 ``core_out_*``         out  whole line with four poison bits, valid-ready
 ``w_rd_*``             in   request of a line for the AXI W channel
@@ -231,17 +237,17 @@ Port group             Dir  Description
 
 A memory beat transfers in a cycle in which ``rbeat_valid_i`` and ``rbeat_ready_o[rbeat_index_i]`` are both high, and an I/O beat in the same way on the ``iobeat`` ports. A ready bit is high when its bank's queue held fewer than two beats at the start of the cycle, so a beat that leaves the queue in a cycle frees its entry for the next cycle. A pulled line transfers when ``cline_valid_i`` and ``cline_ready_o`` are high. ``cline_ready_o`` falls in the cycle after a transfer and rises in the cycle after the last of the line's four beats is written.
 
-The line queue is never refused. ``line_reserve_i`` may be high only in a cycle in which ``line_avail_o`` is high, and each line written on ``pline`` uses one reservation made in an earlier cycle. ``line_release_i`` returns a reservation that will not be used. A line on ``aline`` uses no reservation, and at most one arrives per cycle. An entry counts as free from the cycle after its fourth beat is written, and ``line_avail_o`` is high while the entries that are neither filled nor reserved number at least two.
+The line queue is never refused. ``line_reserve_i`` may be 1 only in a cycle in which ``line_avail_o`` is high, and 2 only in a cycle in which ``line_avail2_o`` is high. Each line written on ``pline`` or ``fline`` uses one reservation made in an earlier cycle, and ``line_release_i`` returns a reservation that will not be used. A line on ``aline`` uses no reservation, and at most one arrives per cycle. The lines of one cycle enter the queue in the order ``pline``, ``fline``, ``aline``. An entry counts as free from the cycle after its fourth beat is written, and the two availability flags count the entries that are neither filled nor reserved, from flip-flops.
 
 Each bank writes at most one beat per cycle. When several wait for one bank, the line queue goes first, then the memory beat queue, then the I/O beat queue, then the skid register. In every cycle, each bank writes the next line-queue beat that it has not written, so the line queue drains one line per cycle. Beats of one source reach a bank in the order in which they transferred, and the line queue writes its lines in queue order in every bank, so lines written through it land in each slot in the order in which they entered. Writes of two different sources to one slot are not ordered against each other, and a user must not have such writes outstanding at the same time.
 
 ``slot_busy_o[s]`` is high from the cycle after a write to slot s transfers until the cycle in which the last such write is written to its bank, that cycle included. A read of a slot in a cycle in which its busy bit is low returns every write that transferred before that cycle. A line-queue reservation does not make a slot busy.
 
-The S3 read (``pipe_rd_valid_i``) reads all four banks of ``pipe_rd_slot_i`` in its cycle. ``pipe_rd_data_o`` and ``pipe_rd_poison_o`` are valid in the next cycle only. The slot must not be busy in the cycle of the read. The S3 read always takes the read ports of all four banks, and the bank readers lose that cycle.
+The S3 read (``pipe_rd_valid_i``) reads all four banks of ``pipe_rd_slot_i`` in its cycle, and ``pipe_rd_stored_o`` gives the poison bits stored with that slot's beats in the same cycle, from flip-flops. ``pipe_rd_data_o`` and ``pipe_rd_poison_o`` are valid in the next cycle only. A read of a busy slot returns the beats that have reached their banks, so the user must read only slots that are not busy when it uses the line. The S3 read always takes the read ports of all four banks, and the bank readers lose that cycle.
 
-The three bank readers (core data, AXI W and I/O read data) each take requests for a whole slot on a valid-ready port whose ready is high while the reader's two-entry request queue has room. A reader serves its requests in order and reads beats 0 to 3 in order, one per cycle at most. It reads a beat in a cycle in which the slot is not busy, no S3 read takes the bank, it wins the bank's round robin among the readers that want that bank, and its output has room for the beat. The W and I/O readers hold up to four beats in their output queues and send them in order on their ``out`` ports, with ``last`` on beat 3. The core reader holds one line and offers it when all four beats are in. Without conflicts, the first beat of a request is offered three cycles after the request transfers, a W or I/O reader sends one beat per cycle, and the core reader offers its line six cycles after the request. A request's data is the slot's content at the time of each beat's read, so a user must not write a slot between requesting its read and taking the last beat.
+The three bank readers (core data, AXI W and I/O read data) each take requests for a whole slot on a valid-ready port whose ready is high while the reader's two-entry request queue has room. A reader serves its requests in order. For the oldest request, it may read any beat that it has not read yet, in any bank, several in one cycle. It reads beat b in a cycle in which the slot is not busy, no S3 read takes the banks, it wins bank b's round robin among the readers that want that bank, and its output keeps fewer than two beats at position b, counting a beat on its way. A reader therefore catches up after a cycle lost to an S3 read. The core reader offers a whole line once all four positions hold a beat. The W and I/O readers send beats 0 to 3 of each line in order on their ``out`` ports, one per transfer, with ``last`` on beat 3. Without conflicts, the first output of a request is offered three cycles after the request transfers. A request's data is the slot's content at the time of each beat's read, so a user must not write a slot between requesting its read and taking the last beat.
 
-Every read is checked and corrected per 64-bit word. A beat with a single-bit error in any word is returned corrected. A beat with an uncorrectable word is returned with its poison bit set, and its data is then undefined. A beat keeps the poison bit that was written with it. A read with an error is reported on ``error_valid_o`` two cycles after the read, with ``error_uncorrectable_o``, the slot and the reader (0 S3 read, 1 core data, 2 AXI W, 3 I/O read data). The buffer makes one report per cycle. When several reads of one cycle have errors, it reports the first uncorrectable one in bank order, else the first corrected one, and the others of that cycle are not reported. The slice logs the reports as ``ErrBufCorrected`` and ``ErrBufPoisoned``.
+Every read is checked and corrected per 64-bit word. A beat with a single-bit error in any word is returned corrected. A beat with an uncorrectable word is returned with its poison bit set, and its data is then undefined. A beat keeps the poison bit that was written with it. A read with an error is reported on ``error_valid_o`` two cycles after the read, with ``error_uncorrectable_o``, the slot and the reader (0 S3 read, 1 core data, 2 AXI W, 3 I/O read data). An S3 read is reported only when ``pipe_rd_used_i`` is high in the cycle after it. The buffer makes one report per cycle. When several reads of one cycle have errors, it reports the first uncorrectable one in bank order, else the first corrected one, and the others of that cycle are not reported. The slice logs the reports as ``ErrBufCorrected`` and ``ErrBufPoisoned``.
 
 Reset empties every queue, the skid register, the reservations, the request queues and the output queues, so after reset every ready bit and ``line_avail_o`` are high and every busy bit is low. The banks are not reset, and a slot holds undefined data until it is written.
 

@@ -35,15 +35,20 @@ module kls_data_buf #(
     output logic                          cline_ready_o,
 
     // Line queue reservations
-    output logic line_avail_o,
-    input  logic line_reserve_i,
-    input  logic line_release_i,
+    output logic       line_avail_o,
+    output logic       line_avail2_o,
+    input  logic [1:0] line_reserve_i,
+    input  logic       line_release_i,
 
     // Line queue writes, S5 lines ahead of ack lines
     input logic                          pline_valid_i,
     input logic [         SlotWidth-1:0] pline_slot_i,
     input logic [kls_pkg::LineWidth-1:0] pline_data_i,
     input logic [             Beats-1:0] pline_poison_i,
+    input logic                          fline_valid_i,
+    input logic [         SlotWidth-1:0] fline_slot_i,
+    input logic [kls_pkg::LineWidth-1:0] fline_data_i,
+    input logic [             Beats-1:0] fline_poison_i,
     input logic                          aline_valid_i,
     input logic [         SlotWidth-1:0] aline_slot_i,
     input logic [kls_pkg::LineWidth-1:0] aline_data_i,
@@ -55,8 +60,10 @@ module kls_data_buf #(
     // Whole-line read at S3, data at S4
     input  logic                          pipe_rd_valid_i,
     input  logic [         SlotWidth-1:0] pipe_rd_slot_i,
+    output logic [             Beats-1:0] pipe_rd_stored_o,
     output logic [kls_pkg::LineWidth-1:0] pipe_rd_data_o,
     output logic [             Beats-1:0] pipe_rd_poison_o,
+    input  logic                          pipe_rd_used_i,
 
     // Core data reader, a whole line
     input  logic                          core_rd_valid_i,
@@ -106,8 +113,7 @@ module kls_data_buf #(
   localparam int unsigned LineCountWidth = $clog2(LineDepth + 1);
   localparam int unsigned Readers = 3;
   localparam int unsigned RequestDepth = 2;
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned CoreOutDepth = 2;
+  localparam int unsigned OutDepth = 2;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
@@ -257,9 +263,16 @@ module kls_data_buf #(
   line_count_t                            line_pushes;
   line_count_t                            line_free;
 
-  assign line_pushes = line_count_t'(pline_valid_i) + line_count_t'(aline_valid_i);
+  line_ptr_t                              fline_place;
+  line_ptr_t                              aline_place;
+
+  assign line_pushes = line_count_t'(pline_valid_i) + line_count_t'(fline_valid_i) +
+      line_count_t'(aline_valid_i);
+  assign fline_place = line_tail_q + line_ptr_t'(pline_valid_i);
+  assign aline_place = fline_place + line_ptr_t'(fline_valid_i);
   assign line_free = line_count_t'(LineDepth) - line_used_q - line_reserved_q;
   assign line_avail_o = line_free >= line_count_t'(2);
+  assign line_avail2_o = line_free >= line_count_t'(3);
   assign line_pop = (line_used_q != '0) && ((line_left_q[line_head_q] & ~line_write) == '0);
 
   for (genvar bank = 0; bank < Beats; bank++) begin : gen_line_bank
@@ -284,14 +297,18 @@ module kls_data_buf #(
       if (pline_valid_i) begin
         line_left_q[line_tail_q] <= '1;
       end
+      if (fline_valid_i) begin
+        line_left_q[fline_place] <= '1;
+      end
       if (aline_valid_i) begin
-        line_left_q[line_tail_q+line_ptr_t'(pline_valid_i)] <= '1;
+        line_left_q[aline_place] <= '1;
       end
       line_tail_q <= line_tail_q + line_ptr_t'(line_pushes);
       line_head_q <= line_head_q + line_ptr_t'(line_pop);
       line_used_q <= line_used_q + line_pushes - line_count_t'(line_pop);
       line_reserved_q <= line_reserved_q + line_count_t'(line_reserve_i) -
-          line_count_t'(pline_valid_i) - line_count_t'(line_release_i);
+          line_count_t'(pline_valid_i) - line_count_t'(fline_valid_i) -
+          line_count_t'(line_release_i);
     end
   end
 
@@ -299,12 +316,11 @@ module kls_data_buf #(
     if (pline_valid_i) begin
       line_q[line_tail_q] <= '{slot: pline_slot_i, poison: pline_poison_i, data: pline_data_i};
     end
+    if (fline_valid_i) begin
+      line_q[fline_place] <= '{slot: fline_slot_i, poison: fline_poison_i, data: fline_data_i};
+    end
     if (aline_valid_i) begin
-      line_q[line_tail_q+line_ptr_t'(pline_valid_i)] <= '{
-          slot: aline_slot_i,
-          poison: aline_poison_i,
-          data: aline_data_i
-      };
+      line_q[aline_place] <= '{slot: aline_slot_i, poison: aline_poison_i, data: aline_data_i};
     end
   end
 
@@ -370,6 +386,23 @@ module kls_data_buf #(
     assign bank_wdata[bank][BankWidth-1] = write_poison[bank];
   end
 
+  // Keep each beat's written poison bit beside the banks for the S3 decision
+  logic [Slots-1:0][Beats-1:0] stored_poison_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_poison_q <= '0;
+    end else begin
+      for (int unsigned bank = 0; bank < Beats; bank++) begin
+        if (bank_we[bank]) begin
+          stored_poison_q[bank_waddr[bank]][bank] <= write_poison[bank];
+        end
+      end
+    end
+  end
+
+  assign pipe_rd_stored_o = stored_poison_q[pipe_rd_slot_i];
+
   // Mark slots with writes on their way
   always_comb begin
     slot_busy_o = '0;
@@ -394,13 +427,12 @@ module kls_data_buf #(
   end
 
   // Reader request queues
-  slot_t       [Readers-1:0][RequestDepth-1:0] request_q;
-  logic        [Readers-1:0][RequestDepth-1:0] request_valid_q;
-  logic        [Readers-1:0]                   request_push;
-  slot_t       [Readers-1:0]                   request_slot;
-  logic        [Readers-1:0]                   request_pop;
-  logic        [Readers-1:0]                   request_ready;
-  beat_index_t [Readers-1:0]                   next_beat_q;
+  slot_t [Readers-1:0][RequestDepth-1:0] request_q;
+  logic  [Readers-1:0][RequestDepth-1:0] request_valid_q;
+  logic  [Readers-1:0]                   request_push;
+  slot_t [Readers-1:0]                   request_slot;
+  logic  [Readers-1:0]                   request_pop;
+  logic  [Readers-1:0]                   request_ready;
 
   assign request_push[0] = core_rd_valid_i && request_ready[0];
   assign request_push[1] = w_rd_valid_i && request_ready[1];
@@ -439,15 +471,27 @@ module kls_data_buf #(
     end
   end
 
-  // Decide which readers may read their next beat
-  logic [Readers-1:0] reader_room;
-  logic [Readers-1:0] reader_wants;
-  logic [Readers-1:0] reader_grant;
-  logic [Readers-1:0] inflight_q;
+  // Decide which beats of its line each reader may read
+  // A reader reads any beat of its current line whose bank is free, so it catches up after a
+  // cycle lost to an S3 read. Each beat position keeps two beats, so a reader never runs more
+  // than one line ahead of its output.
+  logic [Readers-1:0][Beats-1:0] issued_q;
+  logic [Readers-1:0][Beats-1:0] position_room;
+  logic [Readers-1:0][Beats-1:0] reader_wants;
+  logic [Readers-1:0][Beats-1:0] reader_grant;
+  logic [Readers-1:0][Beats-1:0] inflight_q;
+  logic [Readers-1:0][Beats-1:0][OutDepth-1:0] position_valid_q;
 
   for (genvar reader = 0; reader < Readers; reader++) begin : gen_wants
-    assign reader_wants[reader] = request_valid_q[reader][0] && reader_room[reader] &&
-        !slot_busy_o[request_q[reader][0]];
+    for (genvar bank = 0; bank < Beats; bank++) begin : gen_bank_wants
+      assign position_room[reader][bank] = inflight_q[reader][bank] ?
+          !position_valid_q[reader][bank][0] : !position_valid_q[reader][bank][OutDepth-1];
+      assign reader_wants[reader][bank] = request_valid_q[reader][0] &&
+          !issued_q[reader][bank] && position_room[reader][bank] &&
+          !slot_busy_o[request_q[reader][0]];
+    end
+    assign request_pop[reader] = request_valid_q[reader][0] &&
+        ((issued_q[reader] | reader_grant[reader]) == '1);
   end
 
   // Grant each bank's read port, the S3 read first, then round robin
@@ -459,65 +503,54 @@ module kls_data_buf #(
   always_comb begin
     reader_grant = '0;
     for (int unsigned bank = 0; bank < Beats; bank++) begin
-      logic [Readers-1:0] asking;
       logic found;
       bank_re[bank]    = pipe_rd_valid_i;
       bank_raddr[bank] = pipe_rd_slot_i;
       bank_owner[bank] = ReaderPipe;
       found            = 1'b0;
-      for (int unsigned reader = 0; reader < Readers; reader++) begin
-        asking[reader] = reader_wants[reader] && next_beat_q[reader] == beat_index_t'(bank);
-      end
       if (!pipe_rd_valid_i) begin
         for (int unsigned reader = 0; reader < Readers; reader++) begin
-          if (!found && asking[reader] && reader > 32'(bank_last_q[bank])) begin
-            found                = 1'b1;
-            reader_grant[reader] = 1'b1;
-            bank_re[bank]        = 1'b1;
-            bank_raddr[bank]     = request_q[reader][0];
-            bank_owner[bank]     = reader_e'(reader + 1);
+          if (!found && reader_wants[reader][bank] && reader > 32'(bank_last_q[bank])) begin
+            found                      = 1'b1;
+            reader_grant[reader][bank] = 1'b1;
+            bank_re[bank]              = 1'b1;
+            bank_raddr[bank]           = request_q[reader][0];
+            bank_owner[bank]           = reader_e'(reader + 1);
           end
         end
         for (int unsigned reader = 0; reader < Readers; reader++) begin
-          if (!found && asking[reader] && reader <= 32'(bank_last_q[bank])) begin
-            found                = 1'b1;
-            reader_grant[reader] = 1'b1;
-            bank_re[bank]        = 1'b1;
-            bank_raddr[bank]     = request_q[reader][0];
-            bank_owner[bank]     = reader_e'(reader + 1);
+          if (!found && reader_wants[reader][bank] && reader <= 32'(bank_last_q[bank])) begin
+            found                      = 1'b1;
+            reader_grant[reader][bank] = 1'b1;
+            bank_re[bank]              = 1'b1;
+            bank_raddr[bank]           = request_q[reader][0];
+            bank_owner[bank]           = reader_e'(reader + 1);
           end
         end
       end
     end
   end
-
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned bank = 0; bank < Beats; bank++) begin
         bank_last_q[bank] <= 2'(Readers - 1);
       end
-      next_beat_q <= '0;
+      issued_q   <= '0;
+      inflight_q <= '0;
     end else begin
       for (int unsigned bank = 0; bank < Beats; bank++) begin
         for (int unsigned reader = 0; reader < Readers; reader++) begin
-          if (!pipe_rd_valid_i && reader_grant[reader] &&
-              next_beat_q[reader] == beat_index_t'(bank)) begin
+          if (reader_grant[reader][bank]) begin
             bank_last_q[bank] <= 2'(reader);
           end
         end
       end
       for (int unsigned reader = 0; reader < Readers; reader++) begin
-        if (reader_grant[reader]) begin
-          next_beat_q[reader] <= next_beat_q[reader] + 1'b1;
-        end
+        issued_q[reader] <= request_pop[reader] ? '0 : (issued_q[reader] | reader_grant[reader]);
       end
+      inflight_q <= reader_grant;
     end
-  end
-
-  for (genvar reader = 0; reader < Readers; reader++) begin : gen_pop
-    assign request_pop[reader] = reader_grant[reader] &&
-        next_beat_q[reader] == beat_index_t'(Beats - 1);
   end
 
   // Banks
@@ -579,8 +612,12 @@ module kls_data_buf #(
       );
     end
 
-    assign read_uncorrectable[bank] = read_valid_q[bank] && (|double_error);
-    assign read_corrected[bank] = read_valid_q[bank] && (|single_error) && !(|double_error);
+    // Report an S3 read only when the pipeline uses its line
+    logic reported;
+
+    assign reported = read_valid_q[bank] && (read_owner_q[bank] != ReaderPipe || pipe_rd_used_i);
+    assign read_uncorrectable[bank] = reported && (|double_error);
+    assign read_corrected[bank] = reported && (|single_error) && !(|double_error);
     assign read_poison[bank] = bank_rdata[bank][BankWidth-1] || (|double_error);
 
     logic unused_syndrome;
@@ -590,156 +627,95 @@ module kls_data_buf #(
   assign pipe_rd_data_o   = read_data;
   assign pipe_rd_poison_o = read_poison;
 
-  // Route each reader's beat
-  logic        [Readers-1:0] landed;
-  out_beat_t   [Readers-1:0] landed_beat;
-  beat_index_t [Readers-1:0] landed_index;
+  // Keep each read beat at its position, two deep, for its reader
+  out_beat_t [Readers-1:0][Beats-1:0][OutDepth-1:0] position_q;
+  logic      [Readers-1:0][Beats-1:0]               position_push;
+  logic      [Readers-1:0][Beats-1:0]               position_pop;
+  out_beat_t [  Beats-1:0]                          landed_beat;
 
-  always_comb begin
-    landed       = '0;
-    landed_beat  = '0;
-    landed_index = '0;
-    for (int unsigned bank = 0; bank < Beats; bank++) begin
+  for (genvar bank = 0; bank < Beats; bank++) begin : gen_landed
+    assign landed_beat[bank] = '{poison: read_poison[bank], data: read_data[bank]};
+    for (genvar reader = 0; reader < Readers; reader++) begin : gen_landed_reader
+      assign position_push[reader][bank] = read_valid_q[bank] &&
+          read_owner_q[bank] == reader_e'(reader + 1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_valid_q <= '0;
+    end else begin
       for (int unsigned reader = 0; reader < Readers; reader++) begin
-        if (read_valid_q[bank] && read_owner_q[bank] == reader_e'(reader + 1)) begin
-          landed[reader]       = 1'b1;
-          landed_beat[reader]  = '{poison: read_poison[bank], data: read_data[bank]};
-          landed_index[reader] = beat_index_t'(bank);
+        for (int unsigned bank = 0; bank < Beats; bank++) begin
+          position_valid_q[reader][bank] <= next_valid(
+              position_valid_q[reader][bank],
+              position_push[reader][bank],
+              position_pop[reader][bank]
+          );
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_q <= '0;
-    end else begin
-      inflight_q <= reader_grant;
-    end
-  end
-
-  // Core output, two beats deep in each bank position
-  out_beat_t   [Beats-1:0][CoreOutDepth-1:0] core_out_q;
-  logic        [Beats-1:0][CoreOutDepth-1:0] core_out_valid_q;
-  logic        [Beats-1:0]                   core_push;
-  logic                                      core_pop;
-  logic        [Beats-1:0]                   core_slot_room;
-  beat_index_t                               landed_index_next_q;
-
-  assign core_out_valid_o = core_out_valid_q[0][0] && core_out_valid_q[1][0] &&
-      core_out_valid_q[2][0] && core_out_valid_q[3][0];
-  assign core_pop = core_out_valid_o && core_out_ready_i;
-
-  for (genvar bank = 0; bank < Beats; bank++) begin : gen_core_out
-    assign core_push[bank] = landed[0] && landed_index[0] == beat_index_t'(bank);
-    assign core_out_data_o[bank*kls_pkg::BeatWidth+:kls_pkg::BeatWidth] = core_out_q[bank][0].data;
-    assign core_out_poison_o[bank] = core_out_q[bank][0].poison;
-    // Count a beat in flight to this position against its room
-    assign core_slot_room[bank] = !core_out_valid_q[bank][CoreOutDepth-1] &&
-        !(core_out_valid_q[bank][0] && inflight_q[0] &&
-          landed_index_next_q == beat_index_t'(bank));
-  end
-
   always_ff @(posedge clk_i) begin
-    landed_index_next_q <= next_beat_q[0];
-  end
-
-  assign reader_room[0] = core_slot_room[next_beat_q[0]];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_out_valid_q <= '0;
-    end else begin
+    for (int unsigned reader = 0; reader < Readers; reader++) begin
       for (int unsigned bank = 0; bank < Beats; bank++) begin
-        core_out_valid_q[bank] <= next_valid(core_out_valid_q[bank], core_push[bank], core_pop);
+        if (position_pop[reader][bank]) begin
+          position_q[reader][bank][0] <= position_q[reader][bank][1];
+        end
+        if (position_push[reader][bank]) begin
+          position_q[reader][bank][push_place(position_valid_q[reader][bank],
+                                              position_pop[reader][bank])] <= landed_beat[bank];
+        end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // Offer a whole line to the core data channel
+  logic core_pop;
+
+  always_comb begin
+    core_out_valid_o = 1'b1;
     for (int unsigned bank = 0; bank < Beats; bank++) begin
-      if (core_pop) begin
-        core_out_q[bank][0] <= core_out_q[bank][1];
-      end
-      if (core_push[bank]) begin
-        core_out_q[bank][push_place(core_out_valid_q[bank], core_pop)] <= landed_beat[0];
-      end
+      core_out_valid_o &= position_valid_q[0][bank][0];
+      core_out_data_o[bank*kls_pkg::BeatWidth+:kls_pkg::BeatWidth] = position_q[0][bank][0].data;
+      core_out_poison_o[bank] = position_q[0][bank][0].poison;
     end
   end
 
-  // W and I/O outputs, four beats in order
-  out_beat_t   [1:0][OutDepth-1:0] beat_out_q;
-  beat_index_t [1:0][OutDepth-1:0] beat_out_index_q;
-  logic        [1:0][OutDepth-1:0] beat_out_valid_q;
-  logic        [1:0]               beat_out_pop;
+  assign core_pop = core_out_valid_o && core_out_ready_i;
+  assign position_pop[0] = {Beats{core_pop}};
 
-  assign beat_out_pop[0] = w_out_valid_o && w_out_ready_i;
-  assign beat_out_pop[1] = io_out_valid_o && io_out_ready_i;
+  // Offer the W and I/O beats in order
+  beat_index_t [1:0] out_beat_q;
+  logic        [1:0] beat_pop;
 
   for (genvar port = 0; port < 2; port++) begin : gen_beat_out
-    // Keep one place for the beat in flight
-    assign reader_room[port+1] = inflight_q[port+1] ? !beat_out_valid_q[port][OutDepth-2] :
-        !beat_out_valid_q[port][OutDepth-1];
+    always_comb begin
+      position_pop[port+1] = '0;
+      position_pop[port+1][out_beat_q[port]] = beat_pop[port];
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        beat_out_valid_q[port] <= '0;
-      end else begin
-        beat_out_valid_q[port] <=
-            next_out_valid(beat_out_valid_q[port], landed[port+1], beat_out_pop[port]);
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (beat_out_pop[port]) begin
-        for (int unsigned place = 0; place < OutDepth - 1; place++) begin
-          beat_out_q[port][place]       <= beat_out_q[port][place+1];
-          beat_out_index_q[port][place] <= beat_out_index_q[port][place+1];
-        end
-      end
-      if (landed[port+1]) begin
-        beat_out_q[port][out_place(
-            beat_out_valid_q[port], beat_out_pop[port]
-        )] <= landed_beat[port+1];
-        beat_out_index_q[port][out_place(
-            beat_out_valid_q[port], beat_out_pop[port]
-        )] <= landed_index[port+1];
+        out_beat_q[port] <= '0;
+      end else if (beat_pop[port]) begin
+        out_beat_q[port] <= out_beat_q[port] + 1'b1;
       end
     end
   end
 
-  function automatic logic [OutDepth-1:0] next_out_valid(logic [OutDepth-1:0] valid, logic push,
-                                                         logic pop);
-    logic [OutDepth-1:0] shifted;
-    shifted = pop ? {1'b0, valid[OutDepth-1:1]} : valid;
-    if (push) begin
-      shifted = {shifted[OutDepth-2:0], 1'b1};
-    end
-    return shifted;
-  endfunction
-
-  function automatic logic [$clog2(OutDepth)-1:0] out_place(logic [OutDepth-1:0] valid, logic pop);
-    logic [OutDepth-1:0] shifted;
-    logic [$clog2(OutDepth)-1:0] place;
-    shifted = pop ? {1'b0, valid[OutDepth-1:1]} : valid;
-    place   = '0;
-    for (int unsigned index = 0; index < OutDepth; index++) begin
-      if (shifted[index]) begin
-        place = $clog2(OutDepth)'(index + 1);
-      end
-    end
-    return place;
-  endfunction
-
-  assign w_out_valid_o   = beat_out_valid_q[0][0];
-  assign w_out_data_o    = beat_out_q[0][0].data;
-  assign w_out_poison_o  = beat_out_q[0][0].poison;
-  assign w_out_last_o    = beat_out_index_q[0][0] == beat_index_t'(Beats - 1);
-  assign io_out_valid_o  = beat_out_valid_q[1][0];
-  assign io_out_data_o   = beat_out_q[1][0].data;
-  assign io_out_index_o  = beat_out_index_q[1][0];
-  assign io_out_poison_o = beat_out_q[1][0].poison;
-  assign io_out_last_o   = beat_out_index_q[1][0] == beat_index_t'(Beats - 1);
+  assign w_out_valid_o   = position_valid_q[1][out_beat_q[0]][0];
+  assign w_out_data_o    = position_q[1][out_beat_q[0]][0].data;
+  assign w_out_poison_o  = position_q[1][out_beat_q[0]][0].poison;
+  assign w_out_last_o    = out_beat_q[0] == beat_index_t'(Beats - 1);
+  assign beat_pop[0]     = w_out_valid_o && w_out_ready_i;
+  assign io_out_valid_o  = position_valid_q[2][out_beat_q[1]][0];
+  assign io_out_data_o   = position_q[2][out_beat_q[1]][0].data;
+  assign io_out_index_o  = out_beat_q[1];
+  assign io_out_poison_o = position_q[2][out_beat_q[1]][0].poison;
+  assign io_out_last_o   = out_beat_q[1] == beat_index_t'(Beats - 1);
+  assign beat_pop[1]     = io_out_valid_o && io_out_ready_i;
 
   // Report one error a cycle, an uncorrectable one first
   logic    error_valid_q;
@@ -800,6 +776,7 @@ module kls_data_buf #(
         cline_valid_i,
         pline_valid_i,
         aline_valid_i,
+        fline_valid_i,
         pipe_rd_valid_i,
         core_rd_valid_i,
         w_rd_valid_i,
@@ -809,14 +786,15 @@ module kls_data_buf #(
       }
   ))
   else $error("kls_data_buf: unknown valid");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_reserve_i |-> line_avail_o)
-  else $error("kls_data_buf: line queue reserved while not available");
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   line_count_t'(pline_valid_i) + line_count_t'(line_release_i) <= line_reserved_q)
+                   line_reserve_i != '0 |-> line_avail_o && (line_reserve_i == 2'd1 || line_avail2_o))
+  else $error("kls_data_buf: %0d line-queue entries reserved while not available", line_reserve_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_reserve_i != 2'd3)
+  else $error("kls_data_buf: three line-queue entries reserved in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   line_count_t'(pline_valid_i) + line_count_t'(fline_valid_i) +
+                   line_count_t'(line_release_i) <= line_reserved_q)
   else $error("kls_data_buf: S5 line written or released without a reservation");
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pipe_rd_valid_i |-> !slot_busy_o[pipe_rd_slot_i])
-  else $error("kls_data_buf: S3 read of slot %0d while a write is on its way", pipe_rd_slot_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pipe_rd_valid_i |-> 32'(pipe_rd_slot_i) < Slots)
   else $error("kls_data_buf: S3 read of slot %0d", pipe_rd_slot_i);
@@ -836,6 +814,9 @@ module kls_data_buf #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pline_valid_i |-> 32'(pline_slot_i) < Slots)
   else $error("kls_data_buf: S5 line for slot %0d", pline_slot_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fline_valid_i |-> 32'(fline_slot_i) < Slots)
+  else $error("kls_data_buf: forwarded line for slot %0d", fline_slot_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    aline_valid_i |-> 32'(aline_slot_i) < Slots)
   else $error("kls_data_buf: ack line for slot %0d", aline_slot_i);
