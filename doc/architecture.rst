@@ -181,7 +181,7 @@ A read that finds no way that its partition may allocate is served from memory w
 Data buffer
 -----------
 
-The line buffers of the trackers and the data of the writeback entries share one data buffer per slice, ``kls_data_buf``. It holds 64 line slots: slot t belongs to tracker t (0 to 47) and slot 48 + e to writeback entry e. The slots are stored in four banks, and bank b holds beat b of every slot, so beats of different index move in parallel and a whole line can be read in one cycle. Each bank is a 64 x 289-bit ``kls_ram_1r1w``, which the RAM wrapper builds from ``fakeregfile_64x64`` macros. A bank word is one beat as four 72-bit SECDED code words (64 data bits and 8 check bits each, the code of the data array) with a poison bit beside them. The buffer encodes a beat at its bank's write port and corrects it at every reader, so an upset in the buffer is corrected or poisoned on the way out like an array error and is reported with the slot and reader. Only the staging registers and small queues around the banks are flip-flops.
+The line buffers of the trackers and the data of the writeback entries are to share one data buffer per slice, ``kls_data_buf``. The unit is built and described here, but the slice does not use it yet, so the line buffers and the writeback data are still the flip-flops of ``kls_line_buf`` and ``kls_wb_buffer``. It holds 64 line slots: slot t belongs to tracker t (0 to 47) and slot 48 + e to writeback entry e. The slots are stored in four banks, and bank b holds beat b of every slot, so beats of different index move in parallel and a whole line can be read in one cycle. Each bank is a 64 x 289-bit ``kls_ram_1r1w``, which the RAM wrapper builds from ``fakeregfile_64x64`` macros. A bank word is one beat as four 72-bit SECDED code words (64 data bits and 8 check bits each, the code of the data array) with a poison bit beside them. The buffer encodes a beat at its bank's write port and corrects it at every reader, so an upset in the buffer is corrected or poisoned on the way out like an array error and is reported with the slot and reader. Only the staging registers and small queues around the banks are flip-flops.
 
 Each bank takes one write and one read per cycle. A line write has no fixed cycle: it completes bank by bank, each beat when its bank's write port is free, so a line never takes all four write ports at once and never stops a beat stream. The writes come from four places:
 

@@ -104,6 +104,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - When the error queue is full, lower-numbered sources get the free slots first, so under a flood of errors the dropped reports fall on the ingress, the memory port and the directory. The drop count is exact.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
+- The data buffer `kls_data_buf` (architecture, Data buffer) is built but not yet used by the slice. With it in place of the line buffers and writeback data, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, which was not resolved, so that integration is not in this tree.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
 - The combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` carry no assertions of their own.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured.
