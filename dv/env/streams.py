@@ -77,3 +77,66 @@ class Stream:
             if model.can_issue(self.op, line):
                 return line
         return None
+
+
+async def make_dirty(env, lines, cores, keep=False, batch=48):
+    """Leave lines modified: written back to the slice, or kept modified in the cores when keep is set.
+
+    The lines are spread over the cores in turn. Call directed() first, so that
+    every ReadUnique is followed by a store.
+    """
+    cores = list(cores)
+    for start in range(0, len(lines), batch):
+        chunk = lines[start:start + batch]
+        owners = [cores[(start + number) % len(cores)] for number in range(len(chunk))]
+        await env.wait([env.request(core, CoreOp.READ_UNIQUE, line) for core, line in zip(owners, chunk)])
+        if not keep:
+            await env.wait([env.request(core, CoreOp.WRITE_BACK, line) for core, line in zip(owners, chunk)])
+
+
+class WriteBackFlood:
+    """Keeps WriteBacks of resident lines going from some cores, run from the cycle loop.
+
+    Each core takes a line of its own with ReadUnique, which hits once the line
+    is resident, writes it and sends it back with WriteBack, again and again.
+    """
+
+    def __init__(self, env, lines_by_core, outstanding=8):
+        self.env = env
+        self.lines_by_core = {core: list(lines) for core, lines in lines_by_core.items()}
+        self.outstanding = outstanding
+        self.active = False
+        self.write_backs = 0
+        self.cursor = {core: 0 for core in self.lines_by_core}
+        env.cycle_hooks.append(self.step)
+
+    def start(self):
+        self.active = True
+
+    def stop(self):
+        self.active = False
+
+    def step(self):
+        env = self.env
+        if env.in_reset or not self.active:
+            return
+        for core, lines in self.lines_by_core.items():
+            model = env.cores[core]
+            for _ in range(len(lines)):
+                if model.outstanding() >= self.outstanding:
+                    break
+                line = lines[self.cursor[core] % len(lines)]
+                self.cursor[core] += 1
+                if model.busy(line):
+                    continue
+
+                # Write an exclusive copy, drop a shared one that another core's read left behind
+                if model.state(line) == EXCLUSIVE:
+                    model.store(line)
+                elif model.state(line) == SHARED:
+                    model.drop(line)
+                if model.can_issue(CoreOp.WRITE_BACK, line):
+                    model.issue(CoreOp.WRITE_BACK, line)
+                    self.write_backs += 1
+                elif model.can_issue(CoreOp.READ_UNIQUE, line):
+                    model.issue(CoreOp.READ_UNIQUE, line)

@@ -8,7 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from env import CoreOp, Env, line_in  # noqa: E402
-from env.streams import Stream, prepare_shared  # noqa: E402
+from env.streams import Stream, WriteBackFlood, make_dirty, prepare_shared  # noqa: E402
 
 RS = CoreOp.READ_SHARED
 
@@ -93,6 +93,119 @@ async def target_miss_bandwidth(dut):
     env.check(min(memory.latencies) == memory.read_latency,
               f"shortest memory latency {min(memory.latencies)}, the memory should give {memory.read_latency}")
     env.check(share >= READ_BANDWIDTH_TARGET, f"read bandwidth {100 * share:.1f}%, target 90%")
+    await env.finish(sweep=False)
+
+
+async def measure_read_share(env, stream, window, warmup=600):
+    """Run a miss stream and return its AXI read beats per cycle on slice 0 and the lines written."""
+    memory = env.memories[0]
+    stream.start()
+    await env.cycles(warmup)
+    beats, writes = memory.read_beats, memory.write_lines
+    for step in range(4):
+        await env.cycles(window // 4)
+        env.log.info("window %d%%: %d read beats, %d lines written", 25 * (step + 1), memory.read_beats - beats,
+                     memory.write_lines - writes)
+    read_share = (memory.read_beats - beats) / window
+    written = memory.write_lines - writes
+    stream.stop()
+    return read_share, written
+
+
+@cocotb.test()
+async def target_miss_bandwidth_dirty_victims(dut):
+    """Streaming misses into sets full of dirty lines: every victim is written to memory."""
+    env = Env(dut, seed=55, name="target_dirty")
+    env.directed()
+    await env.bring_up(env.regs.open_configuration)
+    sets = range(0, 1024, 8)
+    dirty = [line_in(0, set_index, number) for set_index in sets for number in range(8)]
+    env.prefill(dirty)
+    env.log.info("writing back %d dirty lines in %d sets", len(dirty), len(sets))
+    await make_dirty(env, dirty, range(8))
+    quiet_ring(env)
+    fresh = (line_in(0, sets[number % len(sets)], 8 + number // len(sets)) for number in range(100000))
+    stream = Stream(env, cores=range(8), outstanding=12, fresh=fresh)
+    window = 3000
+    share, written = await measure_read_share(env, stream, window)
+    await env.drain()
+    write_share = 4 * written / window
+    env.log.info("FIGURE miss read bandwidth with dirty victims: %.1f%% of one line per four cycles "
+                 "(writes %.1f%%), target %.0f%%", 100 * share, 100 * write_share, 100 * READ_BANDWIDTH_TARGET)
+    env.check(write_share >= 0.8 * share,
+              f"writes {100 * write_share:.1f}% against reads {100 * share:.1f}%: the victims were not dirty")
+    env.check(share >= READ_BANDWIDTH_TARGET, f"read bandwidth {100 * share:.1f}% with dirty victims, target 90%")
+    await env.finish(sweep=False)
+
+
+@cocotb.test()
+async def target_miss_bandwidth_owned_dirty_victims(dut):
+    """Streaming misses whose victims are modified in a core, which acks the back-invalidation with data."""
+    env = Env(dut, seed=56, name="target_owned")
+    env.directed()
+    await env.bring_up(env.regs.open_configuration)
+    sets = range(4, 1024, 8)
+    owned = [line_in(0, set_index, number) for set_index in sets for number in range(8)]
+    env.prefill(owned)
+    env.log.info("leaving %d lines modified in the cores, in %d sets", len(owned), len(sets))
+    await make_dirty(env, owned, range(8), keep=True)
+    quiet_ring(env)
+    snoops_before = len(env.snoops())
+    fresh = (line_in(0, sets[number % len(sets)], 8 + number // len(sets)) for number in range(100000))
+    stream = Stream(env, cores=range(8), outstanding=12, fresh=fresh)
+    window = 3000
+    share, written = await measure_read_share(env, stream, window)
+    await env.drain()
+    write_share = 4 * written / window
+    invalidated = [snoop for snoop in env.snoops()[snoops_before:] if snoop.line in set(owned)]
+    env.log.info("FIGURE miss read bandwidth with owned victims acking dirty data: %.1f%% of one line per four "
+                 "cycles (writes %.1f%%, %d back-invalidations), target %.0f%%", 100 * share, 100 * write_share,
+                 len(invalidated), 100 * READ_BANDWIDTH_TARGET)
+    env.check(write_share >= 0.8 * share,
+              f"writes {100 * write_share:.1f}% against reads {100 * share:.1f}%: the acks carried no dirty data")
+    env.check(len(invalidated) >= written, f"{len(invalidated)} back-invalidations for {written} written lines")
+    env.check(share >= READ_BANDWIDTH_TARGET,
+              f"read bandwidth {100 * share:.1f}% with owned dirty victims, target 90%")
+    await env.finish(sweep=False)
+
+
+@cocotb.test()
+async def target_miss_bandwidth_beside_write_back_flood(dut):
+    """Streaming misses of six cores while two cores send WriteBacks of resident lines without pause.
+
+    The misses need about 43 trackers at full rate, so the flooding cores get a
+    partition of their own with the four trackers that are left, reserved.
+    """
+    env = Env(dut, seed=57, name="target_wb_flood")
+    env.directed()
+    env.core_part = [0, 0, 0, 0, 0, 0, 1, 1]
+
+    async def configure():
+        await env.regs.set_partition(0, reserved_trackers=0, max_trackers=43)
+        await env.regs.set_partition(1, reserved_trackers=4, max_trackers=4)
+
+    await env.bring_up(configure)
+    flooded = {core: [line_in(0, 768 + 4 * number + core - 6, 0) for number in range(32)] for core in (6, 7)}
+    for core, lines in flooded.items():
+        env.prefill(lines)
+        await env.wait([env.request(core, CoreOp.READ_UNIQUE, line) for line in lines])
+    quiet_ring(env)
+    flood = WriteBackFlood(env, flooded, outstanding=8)
+    fresh = (line_in(0, number % 768, 1 + number // 768) for number in range(100000))
+    stream = Stream(env, cores=range(6), outstanding=16, fresh=fresh)
+    flood.start()
+    before = flood.write_backs
+    window = 3000
+    share, _ = await measure_read_share(env, stream, window)
+    write_backs = flood.write_backs - before
+    flood.stop()
+    await env.drain()
+    env.log.info("FIGURE miss read bandwidth beside a WriteBack flood: %.1f%% of one line per four cycles "
+                 "(%d WriteBacks sent during the run), target %.0f%%", 100 * share, write_backs,
+                 100 * READ_BANDWIDTH_TARGET)
+    env.check(write_backs >= window // 10, f"only {write_backs} WriteBacks in the flood")
+    env.check(share >= READ_BANDWIDTH_TARGET,
+              f"read bandwidth {100 * share:.1f}% beside a WriteBack flood, target 90%")
     await env.finish(sweep=False)
 
 
