@@ -158,3 +158,40 @@ def flip_map(dut, slice, set, bits=1):  # noqa: A002
     _check_range("set", set, SETS)
     ram = _child(_slice(dut, slice), "u_core", "u_pipe", "u_arrays", "u_map_ram")
     _flip_stored(ram, set, _positions(0, _width(ram.wdata_i), bits))
+
+
+# Data buffer: one bank per beat, a slot per tracker and per writeback entry
+BUFFER_NAMES = ("u_data_buf", "u_dbuf", "u_buf")
+
+
+def _data_buffer(dut, slice_index):
+    """The slice's data buffer, by its instance name or else by the shape of its banks."""
+    slice_handle = _slice(dut, slice_index)
+    for name in BUFFER_NAMES:
+        if _has(slice_handle, name):
+            return _child(slice_handle, name)
+    for child in slice_handle:
+        if _has(child, "gen_bank") and _has(child, "pipe_rd_slot_i"):
+            return child
+    raise LookupError(f"no data buffer under {slice_handle._path}")
+
+
+def buffer_slots(dut, slice):  # noqa: A002
+    """Number of line slots of a slice's data buffer."""
+    ram = _child(_data_buffer(dut, slice).gen_bank[0], "u_ram")
+    return 1 << _width(ram.waddr_i)
+
+
+def flip_buffer(dut, slice, slot, beat, word, bits=1):  # noqa: A002
+    """Flip stored bits of one 64-bit word (with its check bits) of a beat in a data buffer slot."""
+    _check_range("beat", beat, BEATS)
+    _check_range("word", word, WORDS_PER_BEAT)
+    ram = _child(_data_buffer(dut, slice).gen_bank[beat], "u_ram")
+    code_width = WORD_BITS + check_bits(WORD_BITS)
+
+    # A bank word is four code words and the beat's poison bit above them
+    if _width(ram.wdata_i) != WORDS_PER_BEAT * code_width + 1:
+        raise LookupError(f"{ram._path} is {_width(ram.wdata_i)} bits wide, "
+                          f"{WORDS_PER_BEAT} words of {code_width} bits and a poison bit expected")
+    _check_range("slot", slot, 1 << _width(ram.waddr_i))
+    _flip_stored(ram, slot, _positions(word * code_width, code_width, bits))

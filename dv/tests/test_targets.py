@@ -173,8 +173,10 @@ async def target_miss_bandwidth_owned_dirty_victims(dut):
 async def target_miss_bandwidth_beside_write_back_flood(dut):
     """Streaming misses of six cores while two cores send WriteBacks of resident lines without pause.
 
-    The misses need about 43 trackers at full rate, so the flooding cores get a
-    partition of their own with the four trackers that are left, reserved.
+    The architecture budgets about 43 trackers for the misses at full rate, so
+    the flooding cores get a partition of their own with the four trackers that
+    are left, reserved. The stream is measured alone first with the same limits,
+    to show what the flood costs.
     """
     env = Env(dut, seed=57, name="target_wb_flood")
     env.directed()
@@ -193,16 +195,19 @@ async def target_miss_bandwidth_beside_write_back_flood(dut):
     flood = WriteBackFlood(env, flooded, outstanding=8)
     fresh = (line_in(0, number % 768, 1 + number // 768) for number in range(100000))
     stream = Stream(env, cores=range(6), outstanding=16, fresh=fresh)
+    env.log.info("stream alone")
+    alone, _ = await measure_read_share(env, stream, 2000)
+    env.log.info("stream beside the flood")
     flood.start()
     before = flood.write_backs
     window = 3000
-    share, _ = await measure_read_share(env, stream, window)
+    share, _ = await measure_read_share(env, stream, window, warmup=200)
     write_backs = flood.write_backs - before
     flood.stop()
     await env.drain()
     env.log.info("FIGURE miss read bandwidth beside a WriteBack flood: %.1f%% of one line per four cycles "
-                 "(%d WriteBacks sent during the run), target %.0f%%", 100 * share, write_backs,
-                 100 * READ_BANDWIDTH_TARGET)
+                 "(%d WriteBacks sent during the run; %.1f%% with the same tracker limits and no flood), "
+                 "target %.0f%%", 100 * share, write_backs, 100 * alone, 100 * READ_BANDWIDTH_TARGET)
     env.check(write_backs >= window // 10, f"only {write_backs} WriteBacks in the flood")
     env.check(share >= READ_BANDWIDTH_TARGET,
               f"read bandwidth {100 * share:.1f}% beside a WriteBack flood, target 90%")

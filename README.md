@@ -82,6 +82,9 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Read hits accepted per cycle, one slice | 1 | 1.000 (2000 in 2000 cycles) | `make test` |
 | Acceptance to first data beat, read hit | at most 14 cycles | 11 cycles, worst and mean | `make test` |
 | AXI read bandwidth on streaming misses | at least 90% | 100% | `make test` |
+| AXI read bandwidth on streaming misses, every victim dirty | at least 90% | 100% | `make test` (`top_targets_victims`) |
+| AXI read bandwidth on streaming misses, victims modified in a core that acks with data | at least 90% | 100% | `make test` (`top_targets_victims`) |
+| AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 84.5% (84.0% with the same limits and no flood), missed | `make test` (`top_targets_flood`) |
 | Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
@@ -133,6 +136,11 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
+- `top_targets_flood` misses the streaming-miss bandwidth target beside a core WriteBack flood (design review row 19). The misses are limited to the 43 trackers that the architecture budgets for the full read rate, and the two flooding cores get the four trackers left. The misses reach 84.0% alone under that limit and 84.5% beside the flood (312 WriteBacks in 3,000 cycles), so the miss comes from the tracker budget and not from the flood.
+- `mem_data_buf` and `mem_data_buf_verilator` fail against the data buffer unit. Its line queue writes a bank ahead of a memory or I/O beat queued earlier for that bank, where the beat queues go first. After an S5 line and an ack line enter in one cycle, `line_avail_o` is low with two entries free and later stays low, so no reservation can be made and the testbench stops at its watchdog.
+- The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
+- `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
+- In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - The data buffer `kls_data_buf` (architecture, Data buffer) is built but not yet used by the slice. With it in place of the line buffers and writeback data, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, which was not resolved, so that integration is not in this tree.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
