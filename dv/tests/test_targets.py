@@ -113,7 +113,7 @@ async def measure_read_share(env, stream, window, warmup=600):
 
 
 @cocotb.test()
-async def target_miss_bandwidth_dirty_victims(dut):
+async def target_dirty_victim_bandwidth(dut):
     """Streaming misses into sets full of dirty lines: every victim is written to memory."""
     env = Env(dut, seed=55, name="target_dirty")
     env.directed()
@@ -139,7 +139,7 @@ async def target_miss_bandwidth_dirty_victims(dut):
 
 
 @cocotb.test()
-async def target_miss_bandwidth_owned_dirty_victims(dut):
+async def target_owned_victim_bandwidth(dut):
     """Streaming misses whose victims are modified in a core, which acks the back-invalidation with data."""
     env = Env(dut, seed=56, name="target_owned")
     env.directed()
@@ -170,7 +170,7 @@ async def target_miss_bandwidth_owned_dirty_victims(dut):
 
 
 @cocotb.test()
-async def target_miss_bandwidth_beside_write_back_flood(dut):
+async def target_write_back_flood_bandwidth(dut):
     """Streaming misses of six cores while two cores send WriteBacks of resident lines without pause.
 
     The architecture budgets about 43 trackers for the misses at full rate, so
