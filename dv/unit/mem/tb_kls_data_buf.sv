@@ -53,24 +53,24 @@ module tb;
   `KLS_UNIT_CASES("tb_kls_data_buf", 40, cycle)
 
   // Inputs
-  logic
-      rbeat_valid, iobeat_valid, cline_valid, pline_valid, aline_valid, line_release, pipe_rd_valid;
-  slot_t rbeat_slot, iobeat_slot, cline_slot, pline_slot, aline_slot, pipe_rd_slot;
+  logic rbeat_valid, iobeat_valid, cline_valid, pline_valid, fline_valid, aline_valid, line_release;
+  logic pipe_rd_valid, pipe_rd_used;
+  slot_t rbeat_slot, iobeat_slot, cline_slot, pline_slot, fline_slot, aline_slot, pipe_rd_slot;
   logic [1:0] rbeat_index, iobeat_index, line_reserve;
   beat_t rbeat_data, iobeat_data;
   logic rbeat_poison, iobeat_poison;
-  line_t cline_data, pline_data, aline_data;
-  poison_t cline_poison, pline_poison, aline_poison;
+  line_t cline_data, pline_data, fline_data, aline_data;
+  poison_t cline_poison, pline_poison, fline_poison, aline_poison;
   logic core_rd_valid, w_rd_valid, io_rd_valid;
   slot_t core_rd_slot, w_rd_slot, io_rd_slot;
   logic core_out_ready, w_out_ready, io_out_ready;
 
   // Outputs
   logic [Beats-1:0] rbeat_ready, iobeat_ready;
-  logic cline_ready, line_avail;
+  logic cline_ready, line_avail, line_avail2;
   logic [Slots-1:0] slot_busy;
   line_t pipe_rd_data, core_out_data;
-  poison_t pipe_rd_poison, core_out_poison;
+  poison_t pipe_rd_poison, pipe_rd_stored, core_out_poison;
   logic core_rd_ready, core_out_valid, w_rd_ready, w_out_valid, w_out_poison, w_out_last;
   beat_t w_out_data, io_out_data;
   logic io_rd_ready, io_out_valid, io_out_poison, io_out_last;
@@ -101,12 +101,17 @@ module tb;
       .cline_poison_i       (cline_poison),
       .cline_ready_o        (cline_ready),
       .line_avail_o         (line_avail),
+      .line_avail2_o        (line_avail2),
       .line_reserve_i       (line_reserve),
       .line_release_i       (line_release),
       .pline_valid_i        (pline_valid),
       .pline_slot_i         (pline_slot),
       .pline_data_i         (pline_data),
       .pline_poison_i       (pline_poison),
+      .fline_valid_i        (fline_valid),
+      .fline_slot_i         (fline_slot),
+      .fline_data_i         (fline_data),
+      .fline_poison_i       (fline_poison),
       .aline_valid_i        (aline_valid),
       .aline_slot_i         (aline_slot),
       .aline_data_i         (aline_data),
@@ -114,8 +119,10 @@ module tb;
       .slot_busy_o          (slot_busy),
       .pipe_rd_valid_i      (pipe_rd_valid),
       .pipe_rd_slot_i       (pipe_rd_slot),
+      .pipe_rd_stored_o     (pipe_rd_stored),
       .pipe_rd_data_o       (pipe_rd_data),
       .pipe_rd_poison_o     (pipe_rd_poison),
+      .pipe_rd_used_i       (pipe_rd_used),
       .core_rd_valid_i      (core_rd_valid),
       .core_rd_slot_i       (core_rd_slot),
       .core_rd_ready_o      (core_rd_ready),
@@ -213,6 +220,7 @@ module tb;
   int unsigned rate_rbeat, rate_iobeat, rate_cline, rate_line, rate_pipe, rate_read, rate_out;
   int          bank_focus;
   int unsigned focus_percent;
+  bit          overload;
   int          slot_focus;
 
   // Transfers and modelled bank writes are printed with +trace
@@ -260,7 +268,9 @@ module tb;
     iobeat_valid = 1'b0;
     cline_valid = 1'b0;
     pline_valid = 1'b0;
+    fline_valid = 1'b0;
     aline_valid = 1'b0;
+    pipe_rd_used = 1'b0;
     line_reserve = '0;
     line_release = 1'b0;
     pipe_rd_valid = 1'b0;
@@ -349,32 +359,29 @@ module tb;
         bank_conflict_cycles++;
       end
       done = 1'b0;
-      if (memory_queue[bank].size() != 0) begin
+      foreach (line_queue[entry]) begin
+        if (!line_queue[entry].done[bank]) begin
+          write_bank(bank, line_queue[entry].slot,
+                     line_queue[entry].data[bank*BeatWidth+:BeatWidth],
+                     line_queue[entry].poison[bank]);
+          if (pending[line_queue[entry].slot] == 0) written_last.push_back(line_queue[entry].slot);
+          line_queue[entry].done[bank] = 1'b1;
+          done = 1'b1;
+          break;
+        end
+      end
+      if (!done && memory_queue[bank].size() != 0) begin
         beat_entry_t item;
         item = memory_queue[bank].pop_front();
         write_bank(bank, item.slot, item.data, item.poison);
         if (pending[item.slot] == 0) written_last.push_back(item.slot);
         done = 1'b1;
-      end else if (io_queue[bank].size() != 0) begin
+      end else if (!done && io_queue[bank].size() != 0) begin
         beat_entry_t item;
         item = io_queue[bank].pop_front();
         write_bank(bank, item.slot, item.data, item.poison);
         if (pending[item.slot] == 0) written_last.push_back(item.slot);
         done = 1'b1;
-      end
-      if (!done) begin
-        foreach (line_queue[entry]) begin
-          if (!line_queue[entry].done[bank]) begin
-            write_bank(bank, line_queue[entry].slot,
-                       line_queue[entry].data[bank*BeatWidth+:BeatWidth],
-                       line_queue[entry].poison[bank]);
-            if (pending[line_queue[entry].slot] == 0)
-              written_last.push_back(line_queue[entry].slot);
-            line_queue[entry].done[bank] = 1'b1;
-            done = 1'b1;
-            break;
-          end
-        end
       end
       if (!done && skid_valid && !skid.done[bank]) begin
         write_bank(bank, skid.slot, skid.data[bank*BeatWidth+:BeatWidth], skid.poison[bank]);
@@ -493,6 +500,12 @@ module tb;
           line_queue.size(),
           reserved
           ));
+    check(line_avail2 === (int'(LineSlots) - int'(line_queue.size()) - reserved >= 3), $sformatf(
+          "line_avail2_o is %b with %0d lines queued and %0d reserved",
+          line_avail2,
+          line_queue.size(),
+          reserved
+          ));
     check(slot_busy === busy, $sformatf("slot_busy_o is %h, expected %h", slot_busy, busy));
     check(error_valid === 1'b0, $sformatf(
           "error report for slot %0d reader %0d without an injected error", error_slot, error_reader
@@ -511,7 +524,7 @@ module tb;
     check(!w_out_valid || expected[WReader].size() != 0, "w_out_valid_o with no request open");
     check(!io_out_valid || expected[IoReader].size() != 0, "io_out_valid_o with no request open");
     for (int reader = 0; reader < 3; reader++) begin
-      if (expected[reader].size() != 0) begin
+      if (expected[reader].size() != 0 && !overload) begin
         check(cycle - expected[reader][0].cycle < RequestLimit, $sformatf(
               "reader %0d: request of slot %0d from cycle %0d not served",
               reader,
@@ -611,8 +624,9 @@ module tb;
     iobeat_valid = hold_iobeat;
     cline_valid  = hold_cline;
 
-    // Lines into the queue on reservations of earlier cycles, S5 line first
+    // S5 lines on reservations of earlier cycles, then an ack line into a free entry
     pline_valid  = 1'b0;
+    fline_valid  = 1'b0;
     aline_valid  = 1'b0;
     line_release = 1'b0;
     if (reserved >= 1 && chance(rate_line)) begin
@@ -626,7 +640,28 @@ module tb;
         pline_poison = poison_t'(random_below(16) == 0 ? random_below(16) : 0);
       end
     end
-    if (reserved >= 1 + pline_valid && chance(rate_line)) begin
+    if (reserved >= 1 + pline_valid && chance(rate_line / 2)) begin
+      int slot;
+      slot = writable_slot(Queue);
+      if (slot >= 0) begin
+        claim(slot, Queue);
+        fline_valid  = 1'b1;
+        fline_slot   = slot_t'(slot);
+        fline_data   = random_line();
+        fline_poison = poison_t'(random_below(16) == 0 ? random_below(16) : 0);
+      end
+    end
+    if (reserved > pline_valid + fline_valid && chance(3)) begin
+      line_release = 1'b1;
+    end
+    line_reserve = '0;
+    if (chance(rate_line)) begin
+      if (line_avail2 && chance(50)) line_reserve = 2'd2;
+      else if (line_avail) line_reserve = 2'd1;
+    end
+    if (int'(LineSlots) - int'(line_queue.size()) - reserved >= 1 + int'(line_reserve) && chance(
+            rate_line / 2
+        )) begin
       int slot;
       slot = writable_slot(Queue);
       if (slot >= 0) begin
@@ -637,13 +672,7 @@ module tb;
         aline_poison = poison_t'(random_below(16) == 0 ? random_below(16) : 0);
       end
     end
-    if (reserved > pline_valid + aline_valid && chance(3)) begin
-      line_release = 1'b1;
-    end
-    line_reserve = '0;
-    if (line_avail && chance(rate_line)) begin
-      line_reserve = 2'(1 + random_below(2));
-    end
+    pipe_rd_used = chance(50);
   endfunction
 
   // Model update at the clock edge: bank writes, then this cycle's transfers
@@ -652,14 +681,25 @@ module tb;
     int written_last[$];
     bit all_sources;
 
-    all_sources = rbeat_valid && iobeat_valid && cline_valid && pline_valid && aline_valid && pipe_rd_valid &&
-        core_rd_valid && w_rd_valid && io_rd_valid;
+    all_sources = rbeat_valid && iobeat_valid && cline_valid && pline_valid && fline_valid && aline_valid &&
+        pipe_rd_valid && core_rd_valid && w_rd_valid && io_rd_valid;
     if (all_sources) all_sources_cycles++;
 
-    // S3 read data of the next cycle
+    // S3 read data of the next cycle, and the stored poison bits at once
     pipe_expected = pipe_rd_valid;
     if (pipe_rd_valid) begin
       pipe_request = bank_snapshot(int'(pipe_rd_slot));
+      for (int beat = 0; beat < Beats; beat++) begin
+        if (pipe_request.known[beat]) begin
+          check(pipe_rd_stored[beat] === pipe_request.poison[beat], $sformatf(
+                "S3 read: slot %0d beat %0d stored poison %b, expected %b",
+                pipe_request.slot,
+                beat,
+                pipe_rd_stored[beat],
+                pipe_request.poison[beat]
+                ));
+        end
+      end
     end
 
     // Reader outputs
@@ -733,8 +773,9 @@ module tb;
           iobeat_valid && iobeat_ready[iobeat_index], iobeat_slot, iobeat_index,
           cline_valid && cline_ready, cline_slot);
       $display(
-          "tb_kls_data_buf: cycle %0d sends pline %b slot %0d, aline %b slot %0d, reserve %0d, release %b",
-          cycle, pline_valid, pline_slot, aline_valid, aline_slot, line_reserve, line_release);
+          "tb_kls_data_buf: cycle %0d sends pline %b slot %0d, fline %b slot %0d, aline %b slot %0d, reserve %0d, release %b",
+          cycle, pline_valid, pline_slot, fline_valid, fline_slot, aline_valid, aline_slot,
+          line_reserve, line_release);
     end
     if (rbeat_valid && rbeat_ready[rbeat_index]) begin
       send_beat(Memory, int'(rbeat_slot), int'(rbeat_index), rbeat_data, rbeat_poison);
@@ -753,9 +794,12 @@ module tb;
       line_queue.push_back(send_line(int'(pline_slot), pline_data, pline_poison));
       reserved--;
     end
+    if (fline_valid) begin
+      line_queue.push_back(send_line(int'(fline_slot), fline_data, fline_poison));
+      reserved--;
+    end
     if (aline_valid) begin
       line_queue.push_back(send_line(int'(aline_slot), aline_data, aline_poison));
-      reserved--;
     end
     if (line_release) reserved--;
     reserved += int'(line_reserve);
@@ -822,6 +866,16 @@ module tb;
     bank_focus = -1;
     focus_percent = 50;
     slot_focus = -1;
+    overload = load_percent() >= 90;
+  endfunction
+
+  // Writes a bank must take per hundred cycles at the most loaded bank. Above about one per cycle the
+  // skid register and the beat queues below the line queue may starve, as the write order allows, so
+  // a waiting read is not held to RequestLimit then.
+  function automatic int unsigned load_percent();
+    int unsigned focus;
+    focus = bank_focus >= 0 ? focus_percent + (100 - focus_percent) / 4 : 25;
+    return (2 * rate_rbeat * focus) / 100 + rate_line + rate_line + rate_cline;
   endfunction
 
   task automatic apply_reset(int unsigned cycles);
@@ -894,8 +948,8 @@ module tb;
           "tb_kls_data_buf: reader %0d offered its first transfer %0d cycles after the request, %0d transfers",
           reader, offered, beats);
       if (reader == CoreReader) begin
-        check(offered == 6 && beats == 1,
-              "the core reader did not offer its line six cycles after the request");
+        check(offered == 3 && beats == 1,
+              "the core reader did not offer its line three cycles after the request");
       end else begin
         check(offered == 3 && beats == Beats,
               "a beat reader did not offer its first beat three cycles after the request and one beat a cycle");
@@ -940,6 +994,10 @@ module tb;
       pline_slot = slot_t'(8 * (round % 8) + 3);
       pline_data = random_line();
       pline_poison = poison_t'(round % 3);
+      fline_valid = 1'b1;
+      fline_slot = slot_t'(8 * ((round + 1) % 8) + 5);
+      fline_data = random_line();
+      fline_poison = poison_t'(round % 7);
       aline_valid = 1'b1;
       aline_slot = slot_t'(8 * (round % 8) + 4);
       aline_data = random_line();
@@ -957,6 +1015,7 @@ module tb;
       claim(8 * (round % 8) + 2, Skid);
       claim(8 * (round % 8) + 3, Queue);
       claim(8 * (round % 8) + 4, Queue);
+      claim(8 * ((round + 1) % 8) + 5, Queue);
       locks[8*(round%8)+6]++;
       locks[8*(round%8)+7]++;
       locks[8*((round+1)%8)+7]++;
@@ -1089,9 +1148,11 @@ module tb;
     end_case();
 
     begin_case("conflicts on one bank");
-    knobs(45, 40, 40, 80);
+    knobs(25, 15, 40, 80);
     bank_focus = 2;
     focus_percent = 70;
+    overload = load_percent() >= 90;
+    $display("tb_kls_data_buf: bank 2 takes about %0d writes in 100 cycles", load_percent());
     run(3000);
     drain();
     end_case();
@@ -1103,6 +1164,7 @@ module tb;
       bank_focus = 1;
       focus_percent = 70;
       slot_focus = 16;
+      overload = 1'b1;
       run(60);
       knobs(10, 10, 20, 100);
       run(80);
@@ -1132,6 +1194,7 @@ module tb;
             80));
       if (chance(50)) bank_focus = int'(random_below(Beats));
       if (chance(50)) slot_focus = int'(random_below(Slots - 4));
+      overload = load_percent() >= 90;
       run(1000);
       if (block % 5 == 4) begin
         $display("tb_kls_data_buf: %0d random cycles, %0d errors", (block + 1) * 1000, errors);
