@@ -132,48 +132,56 @@ async def miss_line_error(dut, bits, seed):
 
 
 async def write_data_error(dut, bits, seed):
-    """A word of a victim line flipped in its writeback slot while the W reader is busy with another line."""
+    """A word of a victim line flipped in its writeback slot while the W reader is busy with two other lines.
+
+    The W reader keeps up to two beats of each position, so two victims fill it
+    behind a held W channel and the third victim's line waits in its slot.
+    """
     env = await start(dut, seed, f"buffer_w_{bits}", one_way=True)
     beat, word = 2, 3
-    first, second = line_in(0, 330, 0), line_in(0, 331, 0)
-    fills = [line_in(0, 330, 1), line_in(0, 331, 1)]
-    env.prefill([first, second, *fills])
-    await make_dirty(env, [first, second], [0])
+    victims = [line_in(0, 330 + number, 0) for number in range(3)]
+    fills = [line_in(0, 330 + number, 1) for number in range(3)]
+    env.prefill(victims + fills)
+    await make_dirty(env, victims, [0])
     await settle(env)
     memory = env.memories[0]
-    code = expect(env, second, beat, bits, 1)
+    target = victims[-1]
+    code = expect(env, target, beat, bits, 1)
 
-    # The first victim's beats wait in the W reader, the second's line in its slot
+    # Evict the victims one after another behind the held W channel
     memory.hold("w")
-    begin = env.cycle
-    await env.run(1, RS, fills[0])
-    await env.cycles(20)
-    await env.run(1, RS, fills[1])
-    await env.cycles(20)
+    for fill in fills:
+        await env.run(1, RS, fill)
+        await env.cycles(20)
     slots = buffer_slots(env.dut, 0)
     await flip_later(env, range(TRACKERS, slots), beat, word, bits)
     memory.hold("w", False)
     await settle(env)
-    env.check(memory.write_lines >= 2, f"{memory.write_lines} lines written since cycle {begin}")
+    env.check(memory.write_lines >= len(victims), f"only {memory.write_lines} lines written")
     await env.until(lambda: env.errors_seen(code), 300, f"an error report with code {int(code)}")
     await check_log(env, code, "after the writes")
-    stored = memory.stored_poison.get(second, 0)
-    env.log.info("memory holds the second victim with poison %#x", stored)
+    stored = memory.stored_poison.get(target, 0)
+    env.log.info("memory holds the third victim with poison %#x", stored)
     if bits == 1:
-        env.check(env.memory_line(second) == env.golden.value(second) and stored == 0,
+        env.check(env.memory_line(target) == env.golden.value(target) and stored == 0,
                   "the corrected victim did not reach memory unchanged")
     else:
-        env.check(stored == 1 << beat, f"the second victim was written with WUSER {stored:#x}, {1 << beat:#x} expected")
-    env.check(env.memory_line(first) == env.golden.value(first) and not memory.stored_poison.get(first, 0),
-              "the first victim, read before the flip, did not reach memory unchanged")
+        env.check(stored == 1 << beat, f"the third victim was written with WUSER {stored:#x}, {1 << beat:#x} expected")
+    for line in victims[:-1]:
+        env.check(env.memory_line(line) == env.golden.value(line) and not memory.stored_poison.get(line, 0),
+                  f"victim {line:#x}, read before the flip, did not reach memory unchanged")
     await env.finish()
 
 
 async def io_read_error(dut, bits, seed):
-    """A word of a line flipped in an I/O read's slot while the I/O response is held by another read."""
+    """A word of a line flipped in an I/O read's slot while the I/O response is held by two other reads.
+
+    The I/O reader keeps up to two beats of each position, so the first two
+    reads fill it and the third read's line waits in its slot.
+    """
     env = await start(dut, seed, f"buffer_io_{bits}", io=True)
     beat, word = 3, 0
-    lines = [line_in(0, 340, 0), line_in(0, 341, 0)]
+    lines = [line_in(0, 340 + number, 0) for number in range(3)]
     env.prefill(lines)
     await env.wait([env.request(0, RS, line) for line in lines])
     for line in lines:
@@ -183,28 +191,29 @@ async def io_read_error(dut, bits, seed):
     code = corrected if bits == 1 else poisoned
     env.model.model.expect_error(code, 1)
     golden = env.model.model.golden
-    data, _ = golden.current(lines[1])
+    data, _ = golden.current(lines[-1])
     if bits == 2:
         # Only this response carries the poisoned beat, the array copy stays good
-        golden.poison(lines[1], 1 << beat)
-        env.expected_poison[lines[1]] = 1 << beat
+        golden.poison(lines[-1], 1 << beat)
+        env.expected_poison[lines[-1]] = 1 << beat
 
-    # Hold the I/O response so that the second line waits in its slot
+    # Hold the I/O response so that the third line waits in its slot
     env.io.rsp_ready = 0.0
     reads = [env.io.read(line, source=0) for line in lines]
     await env.cycles(60)
     await flip_later(env, range(TRACKERS), beat, word, bits)
     env.io.rsp_ready = 1.0
     await env.io.wait(reads, limit=2000)
-    second = reads[1]
-    env.log.info("second I/O read: %s, poison %#x", second, second.poison)
-    env.check(second.poison == (1 << beat if bits == 2 else 0), f"the second I/O read returned poison {second.poison:#x}")
+    last = reads[-1]
+    env.log.info("third I/O read: %s, poison %#x", last, last.poison)
+    env.check(last.poison == (1 << beat if bits == 2 else 0), f"the third I/O read returned poison {last.poison:#x}")
+    env.check(not any(read.poison for read in reads[:-1]), "an I/O read answered before the flip returned poison")
     await env.until(lambda: env.errors_seen(code), 300, f"an error report with code {int(code)}")
     await check_log(env, code, "after the I/O reads")
     if bits == 2:
-        golden.store(lines[1], data, 0)
-        env.expected_poison.pop(lines[1], None)
-    again = await env.io.run_read(lines[1], source=0)
+        golden.store(lines[-1], data, 0)
+        env.expected_poison.pop(lines[-1], None)
+    again = await env.io.run_read(lines[-1], source=0)
     env.check(not again.poison, "a later I/O read of the line returned poison, the array copy was damaged")
     await env.finish()
 
