@@ -34,6 +34,13 @@ module tb;
   } beat_entry_t;
 
   typedef struct {
+    int     slot;
+    int     reader;
+    bit     uncorrectable;
+    longint due;
+  } report_t;
+
+  typedef struct {
     int         slot;
     line_t      data;
     poison_t    poison;
@@ -45,6 +52,8 @@ module tb;
     line_t      data;
     poison_t    poison;
     logic [3:0] known;
+    logic [3:0] broken;
+    logic [3:0] flipped;
     longint     cycle;
   } request_t;
 
@@ -202,6 +211,10 @@ module tb;
   bit          skid_valid;
   int          reserved;
 
+  // Words flipped in the banks (1 correctable, 2 uncorrectable) and the error reports they owe
+  int          corrupt       [Slots] [Beats];
+  report_t     reports       [    $];
+
   // Read expectations
   request_t    expected      [    3] [    $];
   int          out_beat      [    3];
@@ -245,6 +258,7 @@ module tb;
       locks[slot] = 0;
       for (int unsigned beat = 0; beat < Beats; beat++) begin
         final_known[slot][beat] = 1'b0;
+        corrupt[slot][beat] = 0;
       end
     end
     for (int reader = 0; reader < 3; reader++) begin
@@ -252,6 +266,7 @@ module tb;
       out_beat[reader] = 0;
     end
     line_queue.delete();
+    reports.delete();
     skid_valid = 1'b0;
     reserved = 0;
     pipe_expected = 1'b0;
@@ -337,6 +352,7 @@ module tb;
     bank_data[bank][slot]   = data;
     bank_poison[bank][slot] = poison;
     bank_known[bank][slot]  = 1'b1;
+    corrupt[slot][bank]     = 0;
     pending[slot]--;
     if (pending[slot] < 0) begin
       check(1'b0, $sformatf("model: slot %0d written more often than it was sent", slot));
@@ -437,6 +453,8 @@ module tb;
       request.data[beat*BeatWidth+:BeatWidth] = final_data[slot][beat];
       request.poison[beat] = final_poison[slot][beat];
       request.known[beat] = final_known[slot][beat];
+      request.broken[beat] = corrupt[slot][beat] == 2;
+      request.flipped[beat] = corrupt[slot][beat] != 0;
     end
     return request;
   endfunction
@@ -449,6 +467,8 @@ module tb;
       request.data[beat*BeatWidth+:BeatWidth] = bank_data[beat][slot];
       request.poison[beat] = bank_poison[beat][slot];
       request.known[beat] = bank_known[beat][slot];
+      request.broken[beat] = corrupt[slot][beat] == 2;
+      request.flipped[beat] = corrupt[slot][beat] != 0;
     end
     return request;
   endfunction
@@ -458,6 +478,16 @@ module tb;
   function automatic void check_beat(string name, request_t request, int beat, beat_t data,
                                      logic poison);
     if (!request.known[beat]) return;
+    if (request.broken[beat]) begin
+      check(poison === 1'b1, $sformatf(
+            "%s: slot %0d beat %0d has an uncorrectable word but poison %b",
+            name,
+            request.slot,
+            beat,
+            poison
+            ));
+      return;
+    end
     check(data === request.data[beat*BeatWidth+:BeatWidth] && poison === request.poison[beat],
           $sformatf(
           "%s: slot %0d beat %0d read %h poison %b, expected %h poison %b (requested at cycle %0d)",
@@ -507,9 +537,7 @@ module tb;
           reserved
           ));
     check(slot_busy === busy, $sformatf("slot_busy_o is %h, expected %h", slot_busy, busy));
-    check(error_valid === 1'b0, $sformatf(
-          "error report for slot %0d reader %0d without an injected error", error_slot, error_reader
-          ));
+    check_report();
     if (skid_valid) skid_full_cycles++;
     if (!avail) line_full_cycles++;
     if (pipe_expected) begin
@@ -533,6 +561,48 @@ module tb;
               ));
       end
     end
+  endfunction
+
+  // An error report must match one that a flipped word owes, at its cycle if that is known
+  function automatic void check_report();
+    int found;
+    if (error_valid !== 1'b1) begin
+      check(error_valid === 1'b0, "error_valid_o is unknown");
+      foreach (reports[item]) begin
+        check(reports[item].due < 0 || reports[item].due > longint'(cycle), $sformatf(
+              "no error report for slot %0d reader %0d at cycle %0d",
+              reports[item].slot,
+              reports[item].reader,
+              reports[item].due
+              ));
+      end
+      return;
+    end
+    found = -1;
+    foreach (reports[item]) begin
+      if (found < 0 && reports[item].slot == int'(error_slot) && reports[item].reader == int'(error_reader) &&
+          reports[item].uncorrectable == error_uncorrectable &&
+          (reports[item].due < 0 || reports[item].due == longint'(cycle))) begin
+        found = item;
+      end
+    end
+    check(found >= 0, $sformatf(
+          "error report for slot %0d reader %0d uncorrectable %b that no flip owes",
+          error_slot,
+          error_reader,
+          error_uncorrectable
+          ));
+    if (found >= 0) reports.delete(found);
+  endfunction
+
+  function automatic void owe_report(request_t request, int reader, longint due);
+    report_t report;
+    if (request.flipped == 0) return;
+    report.slot = request.slot;
+    report.reader = reader;
+    report.uncorrectable = request.broken != 0;
+    report.due = due;
+    reports.push_back(report);
   endfunction
 
   // Stimulus of one cycle
@@ -685,6 +755,9 @@ module tb;
         pipe_rd_valid && core_rd_valid && w_rd_valid && io_rd_valid;
     if (all_sources) all_sources_cycles++;
 
+    // An S3 read of the cycle before reports its error two cycles after the read when it is used
+    if (pipe_expected && pipe_rd_used) owe_report(pipe_request, 0, longint'(cycle) + 1);
+
     // S3 read data of the next cycle, and the stored poison bits at once
     pipe_expected = pipe_rd_valid;
     if (pipe_rd_valid) begin
@@ -748,16 +821,19 @@ module tb;
     // Read requests see every write sent before them
     if (core_rd_valid && core_rd_ready) begin
       expected[CoreReader].push_back(snapshot(int'(core_rd_slot)));
+      owe_report(expected[CoreReader][$], CoreReader + 1, -1);
       hold_core_rd = 1'b0;
       foreach (written_last[item]) if (written_last[item] == int'(core_rd_slot)) last_write_reads++;
     end
     if (w_rd_valid && w_rd_ready) begin
       expected[WReader].push_back(snapshot(int'(w_rd_slot)));
+      owe_report(expected[WReader][$], WReader + 1, -1);
       hold_w_rd = 1'b0;
       foreach (written_last[item]) if (written_last[item] == int'(w_rd_slot)) last_write_reads++;
     end
     if (io_rd_valid && io_rd_ready) begin
       expected[IoReader].push_back(snapshot(int'(io_rd_slot)));
+      owe_report(expected[IoReader][$], IoReader + 1, -1);
       hold_io_rd = 1'b0;
       foreach (written_last[item]) if (written_last[item] == int'(io_rd_slot)) last_write_reads++;
     end
@@ -1036,6 +1112,115 @@ module tb;
     end
   endtask
 
+  // Flip stored bits of one code word through the bank's macro models. A bank word holds four 72-bit
+  // code words from bit 0 and the poison bit above them, in 64-bit macro columns.
+  `define KLS_BANK_CELL(BANK,
+                        COLUMN) \
+  dut.gen_bank[BANK].u_ram.gen_macros.gen_row[0].gen_column[COLUMN].gen_fakeregfile_64x64.u_macro.u_model.mem
+
+  task automatic flip(int slot, int bank, int word, int bits);
+    int positions[$];
+    positions.push_back(word * 72);
+    if (bits == 2) positions.push_back(word * 72 + 36);
+    foreach (positions[item]) begin
+      int column, position;
+      column   = positions[item] / 64;
+      position = positions[item] % 64;
+      case (bank * 4 + column)
+        0: `KLS_BANK_CELL(0, 0) [slot][position] = ~`KLS_BANK_CELL(0, 0) [slot][position];
+        1: `KLS_BANK_CELL(0, 1) [slot][position] = ~`KLS_BANK_CELL(0, 1) [slot][position];
+        2: `KLS_BANK_CELL(0, 2) [slot][position] = ~`KLS_BANK_CELL(0, 2) [slot][position];
+        3: `KLS_BANK_CELL(0, 3) [slot][position] = ~`KLS_BANK_CELL(0, 3) [slot][position];
+        4: `KLS_BANK_CELL(1, 0) [slot][position] = ~`KLS_BANK_CELL(1, 0) [slot][position];
+        5: `KLS_BANK_CELL(1, 1) [slot][position] = ~`KLS_BANK_CELL(1, 1) [slot][position];
+        6: `KLS_BANK_CELL(1, 2) [slot][position] = ~`KLS_BANK_CELL(1, 2) [slot][position];
+        7: `KLS_BANK_CELL(1, 3) [slot][position] = ~`KLS_BANK_CELL(1, 3) [slot][position];
+        8: `KLS_BANK_CELL(2, 0) [slot][position] = ~`KLS_BANK_CELL(2, 0) [slot][position];
+        9: `KLS_BANK_CELL(2, 1) [slot][position] = ~`KLS_BANK_CELL(2, 1) [slot][position];
+        10: `KLS_BANK_CELL(2, 2) [slot][position] = ~`KLS_BANK_CELL(2, 2) [slot][position];
+        11: `KLS_BANK_CELL(2, 3) [slot][position] = ~`KLS_BANK_CELL(2, 3) [slot][position];
+        12: `KLS_BANK_CELL(3, 0) [slot][position] = ~`KLS_BANK_CELL(3, 0) [slot][position];
+        13: `KLS_BANK_CELL(3, 1) [slot][position] = ~`KLS_BANK_CELL(3, 1) [slot][position];
+        14: `KLS_BANK_CELL(3, 2) [slot][position] = ~`KLS_BANK_CELL(3, 2) [slot][position];
+        default: `KLS_BANK_CELL(3, 3) [slot][position] = ~`KLS_BANK_CELL(3, 3) [slot][position];
+      endcase
+    end
+    corrupt[slot][bank] = bits;
+  endtask
+
+  // Directed: a flipped word read by the S3 read, used and unused, and by each bank reader
+  task automatic ecc_errors();
+    for (int bits = 1; bits <= 2; bits++) begin
+      for (int reader = 0; reader < 4; reader++) begin
+        int slot, beat;
+        slot = 24 + 4 * (bits - 1) + reader;
+        beat = (reader + bits) % Beats;
+        knobs(0, 0, 0, 100);
+        rate_pipe = 0;
+        drain();
+        @(negedge clk);
+        flip(slot, beat, bits, bits);
+        $display("tb_kls_data_buf: %0d flipped bit(s) in slot %0d beat %0d, read by reader %0d",
+                 bits, slot, beat, reader);
+        check_outputs();
+        drive_idle();
+        core_out_ready = 1'b1;
+        w_out_ready = 1'b1;
+        io_out_ready = 1'b1;
+        if (reader == 0) begin
+          pipe_rd_valid = 1'b1;
+          pipe_rd_slot  = slot_t'(slot);
+        end else begin
+          core_rd_valid = reader == 1;
+          w_rd_valid = reader == 2;
+          io_rd_valid = reader == 3;
+          core_rd_slot = slot_t'(slot);
+          w_rd_slot = slot_t'(slot);
+          io_rd_slot = slot_t'(slot);
+          locks[slot]++;
+          hold_core_rd = core_rd_valid;
+          hold_w_rd = w_rd_valid;
+          hold_io_rd = io_rd_valid;
+        end
+        #1;
+        take_edge();
+        @(posedge clk);
+        #1;
+
+        // Use the S3 read, then read the slot again without using it, which must not report
+        for (int wait_cycles = 0; wait_cycles < 30; wait_cycles++) begin
+          @(negedge clk);
+          check_outputs();
+          drive_idle();
+          core_out_ready = 1'b1;
+          w_out_ready = 1'b1;
+          io_out_ready = 1'b1;
+          pipe_rd_used = reader == 0 && wait_cycles == 0;
+          if (reader == 0 && wait_cycles == 4) begin
+            pipe_rd_valid = 1'b1;
+            pipe_rd_slot  = slot_t'(slot);
+          end
+          #1;
+          take_edge();
+          @(posedge clk);
+          #1;
+        end
+        check(reports.size() == 0, $sformatf(
+              "%0d error report(s) of slot %0d missing", reports.size(), slot));
+        reports.delete();
+
+        // Write the slot again, which removes the flip
+        cline_slot   = slot_t'(slot);
+        cline_data   = random_line();
+        cline_poison = '0;
+        claim(slot, Skid);
+        hold_cline = 1'b1;
+        for (int wait_cycles = 0; hold_cline && wait_cycles < 50; wait_cycles++) step();
+        drain();
+      end
+    end
+  endtask
+
   // Directed: a read of a slot requested in the cycle its last write lands
   task automatic read_at_last_write();
     for (int round = 0; round < 24; round++) begin
@@ -1174,6 +1359,10 @@ module tb;
 
     begin_case("read in the cycle the last write lands");
     read_at_last_write();
+    end_case();
+
+    begin_case("ECC errors on every reader");
+    ecc_errors();
     end_case();
 
     begin_case("reset in mid-traffic");
