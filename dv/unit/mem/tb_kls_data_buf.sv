@@ -721,7 +721,7 @@ module tb;
         fline_poison = poison_t'(random_below(16) == 0 ? random_below(16) : 0);
       end
     end
-    if (reserved > pline_valid + fline_valid && chance(3)) begin
+    if (reserved > pline_valid + fline_valid && (rate_line == 0 || chance(3))) begin
       line_release = 1'b1;
     end
     line_reserve = '0;
@@ -927,7 +927,21 @@ module tb;
       waited++;
     end
     run(8);
-    check(waited < 200, "the buffer did not drain within 200 cycles");
+    check(waited < 200, $sformatf(
+          "the buffer did not drain within 200 cycles: held %b%b%b%b%b%b, requests %0d %0d %0d, %0d lines queued, skid %b, %0d reserved",
+          hold_rbeat,
+          hold_iobeat,
+          hold_cline,
+          hold_core_rd,
+          hold_w_rd,
+          hold_io_rd,
+          expected[0].size(),
+          expected[1].size(),
+          expected[2].size(),
+          line_queue.size(),
+          skid_valid,
+          reserved
+          ));
   endtask
 
   function automatic void knobs(int unsigned beats, int unsigned lines, int unsigned reads,
