@@ -77,7 +77,8 @@ coverage:
 	python3 dv/run_tests.py --list $(COVERAGE_LIST) --jobs $(JOBS) --out $(COVERAGE_DIR) \
 	  --make-var "VERILATOR_COVERAGE=$(COVERAGE_OPTIONS)" || status=1; \
 	python3 dv/cover/report.py --list $(COVERAGE_LIST) --runs $(COVERAGE_DIR) \
-	  --exclusions dv/cover/exclusions.txt --plan doc/testplan.rst --minimum 90 || status=1; \
+	  --exclusions dv/cover/exclusions.txt --plan doc/testplan.rst --minimum 90 \
+	  --known-misses dv/cover/known_misses.txt || status=1; \
 	exit $$status
 
 # One test, as the test runner calls it

@@ -144,6 +144,20 @@ def relative(name):
     return str(Path(name))
 
 
+def read_known_misses(path):
+    """Cover point names with the reason each is still missed, one point a line."""
+    known = {}
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        text = raw.strip()
+        if not text or text.startswith("#"):
+            continue
+        parts = text.split(None, 1)
+        if len(parts) < 2:
+            raise ReportError(f"{path.name}:{number}: a known miss needs a reason: {text}")
+        known[parts[0]] = parts[1]
+    return known
+
+
 def read_plan(path):
     """Cover point names from the list tables of the test plan whose first header is Cover point."""
     if not path.is_file():
@@ -183,6 +197,7 @@ def main():
     parser.add_argument("--exclusions", type=Path, required=True)
     parser.add_argument("--plan", type=Path, required=True)
     parser.add_argument("--minimum", type=float, required=True, help="percent of lines and of branches")
+    parser.add_argument("--known-misses", type=Path, help="cover points that may be missed, each with its reason")
     args = parser.parse_args()
 
     failures = []
@@ -280,18 +295,31 @@ def main():
     out.append("")
     try:
         planned = read_plan(args.plan)
+        known = read_known_misses(args.known_misses) if args.known_misses else {}
+    except (ReportError, OSError) as error:
+        print(f"coverage: error: {error}")
+        print("coverage: FAILED")
+        return 1
+    try:
+        stray = sorted(set(known) - set(planned))
+        if stray:
+            raise ReportError("known misses that the plan does not list: " + ", ".join(stray))
     except ReportError as error:
         print(f"coverage: error: {error}")
         print("coverage: FAILED")
         return 1
     absent = [name for name in planned if name not in covers]
-    missed = [name for name in planned if covers.get(name) == 0]
+    missed = [name for name in planned if covers.get(name) == 0 and name not in known]
+    excused = [name for name in planned if covers.get(name) == 0 and name in known]
+    stale = [name for name in planned if covers.get(name, 0) > 0 and name in known]
     unplanned = sorted(set(covers) - set(planned))
     for name in planned:
         if name in absent:
             out.append(f"cover {name}: MISSING, not in the coverage data")
         elif name in missed:
             out.append(f"cover {name}: MISSED")
+        elif name in excused:
+            out.append(f"cover {name}: MISSED, known miss: {known[name]}")
         else:
             out.append(f"cover {name}: hit {covers[name]}")
     for name in unplanned:
@@ -300,6 +328,9 @@ def main():
         failures.append(f"{len(absent)} cover points of the plan are not in the coverage data: " + ", ".join(absent))
     if missed:
         failures.append(f"{len(missed)} cover points missed: " + ", ".join(missed))
+    # Keep the list of known misses current
+    if stale:
+        failures.append(f"{len(stale)} known misses are hit, so must leave the list: " + ", ".join(stale))
     if unplanned:
         failures.append(f"{len(unplanned)} cover points are not in {args.plan}: " + ", ".join(unplanned))
 
@@ -317,6 +348,8 @@ def main():
         failures.append(f"branch coverage {branch_percent:.1f}% is under {args.minimum:.0f}%")
     for failure in failures:
         out.append(f"coverage: failed: {failure}")
+    if excused:
+        out.append(f"coverage: {len(excused)} known misses, not counted as failures: " + ", ".join(excused))
     out.append("coverage: FAILED" if failures else "coverage: passed")
 
     text = "\n".join(out) + "\n"
