@@ -6,9 +6,17 @@ from pathlib import Path
 import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from env import Env, CoreOp, line_in  # noqa: E402
+from env import Env, CoreOp, Err, EventKind, line_in  # noqa: E402
+from env.inject import flip_tag  # noqa: E402
 from env.streams import Stream  # noqa: E402
+from kls_model.maintenance import OP_DELETE  # noqa: E402
+from test_deletion import events, inject, model, place_of, settle, wait_error  # noqa: E402
+
+RS = CoreOp.READ_SHARED
+EV = CoreOp.EVICT
 
 RU = CoreOp.READ_UNIQUE
 WB = CoreOp.WRITE_BACK
@@ -86,3 +94,58 @@ async def writebacks_with_responses_held(dut):
     env.check(low[0] > 0 and low[1] > 0, f"request ready never fell for both partitions: {low[:2]}")
     await env.drain()
     await env.finish(sweep=False)
+
+
+@cocotb.test()
+async def uncorrectable_entries_behind_busy_deletion(dut):
+    """Uncorrectable tag entries queue their deletions while a deletion waits for a held snoop."""
+    env = Env(dut, seed=303, name="maint_queue")
+    env.directed()
+    await env.bring_up()
+    owned = line_in(0, 700, 0)
+    sets = range(704, 716)
+    lines = [line_in(0, set_index, 0) for set_index in sets]
+    others = [line_in(0, set_index, 1) for set_index in sets]
+    env.prefill([owned] + lines + others)
+
+    # Leave each bad entry valid and held by no core
+    for line in lines:
+        await env.run(0, RS, line)
+        await env.run(0, EV, line)
+    await env.run(2, RU, owned)
+    await settle(env)
+    places = [place_of(env, line) for line in lines]
+    owner_place = place_of(env, owned)
+
+    # Keep the maintenance tracker on the owned line behind a held snoop
+    port = env.ports[0]
+    port.ready_probability["snp"] = 0.0
+    await env.regs.send_maintenance(*owner_place[:1], OP_DELETE, *owner_place[1:])
+    await env.cycles(50)
+    env.log.info("deletion of %s waits for its snoop at cycle %d", owner_place, env.cycle)
+
+    # Break every entry and read each set
+    model(env).expect_error(Err.TAG_FATAL, 128)
+    for place in places:
+        await inject(env, flip_tag, *place, bits=2)
+    since = env.cycle
+    reads = [env.request(3 + number % 5, RS, other, delay=1) for number, other in enumerate(others)]
+    await env.wait(reads, limit=5000)
+    await wait_error(env, Err.TAG_FATAL, len(lines))
+    env.log.info("%d uncorrectable entries reported by cycle %d", len(lines), env.cycle)
+
+    # Release the snoop and let every deletion run
+    await env.cycles(200)
+    port.ready_probability["snp"] = 1.0
+    word = await env.regs.collect_maintenance(owner_place[0])
+    env.log.info("deletion of the owned line answered %#018x at cycle %d", word, env.cycle)
+    for _ in range(50):
+        if len(events(env, 0, EventKind.DELETED, since)) > len(lines):
+            break
+        await env.cycles(100)
+    deleted = sorted(event.set for event in events(env, 0, EventKind.DELETED, since))
+    env.log.info("EvDeleted sets %s", deleted)
+    expected = sorted([owner_place[1]] + list(sets))
+    env.check(deleted == expected, f"EvDeleted sets {deleted}, expected {expected}")
+    await settle(env)
+    await env.finish()
