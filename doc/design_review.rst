@@ -363,3 +363,43 @@ The I/O channels, stashing, line deletion and restore, the suspect table, poison
      - wrong count
      - State in the interface specification that an allocating stash always writes its line in a separate fill pass, or ``STASHES`` counts each IoWrite once, in the commit that writes its data, whatever ``alloc`` shows.
      - ``test_io.stash_hit_in_place`` and the stash cases of ``top_io_stash`` (the model requires ``alloc`` clear on the fill)
+
+Review of the data buffer
+-------------------------
+
+The move of the line buffers and the writeback data into one data buffer in macros was reviewed by one reader who had only the requirements and the plan. The rows keep the numbers of that review. The unit ``kls_data_buf`` is built to these fixes and tested on its own, but the slice does not use it yet, so the top-level tests named below run on the slice's flop line buffers and writeback data, and check the same cases there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A miss takes writeback entry E for dirty victim V. V's S5 line waits in one queue while the owner's dirty ack data arrives in another, the ack line lands first and V's stale line lands on top of it, so E writes stale data to memory. A memory write that starts when the last ack is counted can also read the slot in the cycle in which the ack line is written and get the old data.
+     - data corruption
+     - S5 lines and ack lines share one ordered line queue, with the S5 line first within a cycle, and each bank writes the queue's lines in queue order. A writeback entry is committed, and its slot read, only when no write into its slot is on its way (``slot_busy_o``).
+     - ``test_dbuf.dirty_ack_behind_full_line_queue`` (``top_dbuf_dirty_ack``), ``test_dbuf.streams_with_victims_flood_and_acks`` (``top_dbuf_mixed``); unit testbench ``mem_data_buf`` (line queue order, slots complete only when every write has landed); unit testbench ``mem_port`` (ack lines behind victim lines, commits only of complete slots)
+   * - 18
+     - A read forwards from E, E's last W beat leaves and E frees, a miss takes E for victim Y, and the forward read, delayed behind other reads, copies Y's line for address X.
+     - data corruption
+     - Every copy between slots is made by the pass that owns it: the pass reads the source slot at S3, before the entry can be taken again, and sends the line to the destination through the line queue. A forwarding miss therefore reads the entry at S3 and sends the line at S5.
+     - ``test_dbuf.forward_at_last_write_beat`` (``top_dbuf_forward``); ``top_forwarding``, ``top_forwarding_entry`` and core unit test ``forward`` (forwarding in general)
+   * - 19
+     - With victims writing all four banks in one cycle at top priority and whole-line reads excluding beat reads, streaming misses with dirty victims pass four beats in five or six cycles, 67 to 80% of the AXI read rate.
+     - target miss
+     - Line writes complete bank by bank, AXI read and I/O write beats queue two deep per bank, only the S3 read takes all four banks at once, and each bank reader reads any unread beat of its line in any free bank, so it catches up after a cycle lost to an S3 read.
+     - ``test_review.write_stream_with_dirty_victims`` (``top_review``, streaming misses with dirty victims, at least 90%); ``test_targets.target_dirty_victim_bandwidth`` and ``test_targets.target_owned_victim_bandwidth`` (``top_targets_victims``), ``test_targets.target_write_back_flood_bandwidth`` (``top_targets_flood``)
+   * - 20
+     - The reader held that the array has no place for the poison bit, so a poisoned memory beat would be filled with good check bits.
+     - data corruption (as reported)
+     - Not a fault of the design. The line's poison bits are kept in its tag entry, and a fill or completion pass writes the poison bits stored with the buffered beats into the tag at S3, adding at S4 any beat that the buffer found uncorrectable.
+     - ``test_dbuf.poisoned_memory_beat_stays_poisoned`` (``top_dbuf_poison_fill``)
+   * - 21
+     - An I/O write's beats are in tracker T's slot, the stash is denied and takes writeback entry E, and no path copies T's slot into E's, so memory receives E's previous line.
+     - data corruption
+     - The copy is a pass of its own that reads T's slot at S3 and sends the line to E's slot through the line queue, as for every move between slots. The tracker commits E only after that line has reached the banks.
+     - ``test_dbuf.stash_lines_reach_memory`` (``top_dbuf_stash_memory``); ``top_io_stash`` (denied stashes in general)

@@ -42,7 +42,7 @@ Working now:
 - I/O channels beside the core requests: whole-line I/O writes pulled at admission, I/O reads that never allocate, and a stash engine with a source-by-target permission matrix, a per-set stash quota in the target partition, allocation in the target's ways, StashHint to a target core, and a memory write through the writeback buffer when a stash is denied or finds no room.
 - Line deletion, restore and entry reads on the maintenance tracker, with back-invalidation and writeback of the deleted line. Corrected hit data is written back, uncorrectable beats are poisoned in the tag entry, and uncorrectable tag entries are deleted at once. The suspect table deletes ways with repeated correctable errors. A miss at its partition's maximum evicts the partition's lines outside a changed way mask in the background.
 
-Every feature of the block is built.
+Every feature of the block is built. The data buffer `kls_data_buf` (four banks of register-file macros for the trackers' lines and the writeback data) is built and tested as a unit, but the slice still keeps those lines in flops (see Known issues).
 
 The verification has a transaction-level reference model (`dv/model`), a cocotb testbench with private-cache, memory and register models for both builds (`dv/env`, `dv/tests`), unit testbenches (`dv/unit`) run by `make test`, and a table of deliberate test bugs (`dv/mutants`) run by `make mutants` in CI.
 
@@ -95,7 +95,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Line coverage of `rtl/`, small build | at least 90% | 99.9% (3,100 of 3,102) | `make coverage` |
 | Branch coverage of `rtl/`, small build | at least 90% | 99.3% (1,129 of 1,137) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 81 of 88, 7 missed (see Known issues) | `make coverage` |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met on the tree without the data buffer | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
 
@@ -104,9 +104,9 @@ The isolation figure is measured with the same partition contract in both runs. 
 | 0 (replay) | 8 | 40 | 8 | 32 | 4 |
 | 1 to 3 (streaming) | 2 | 13 | 2 | 18 | 1 |
 
-Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data. These figures come from the tree before the data buffer. The same test on this tree merged with the data buffer (`dbuf` at 3a85065) gave a hit rate of 96.80% in both runs and a mean slice latency of 16.93 and 19.22 cycles (+13.5%), with 3.91 (2.56) cycles from admission to the first pass and 13.21 (12.37) from the first pass to the data.
+Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
-The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the data buffer was integrated. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
+The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the fixes of the error queue, the suspect table, the I/O response unit and uncorrectable held entries were merged. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
@@ -126,11 +126,10 @@ The full-build figure comes from a run on the tree with the registered writeback
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full-build timing was measured on the tree without the data buffer, whose line and writeback data now move to macros, because that buffer was not yet part of the slice when the run started. The figure must be measured again once it is. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
+- The full-build timing was measured before the fixes of the error queue, the suspect table (up to three reports a cycle), the I/O response unit and uncorrectable held entries were merged, and `make synth` was not run on this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it), but no test reaches a deletion lookup whose way another tracker holds.
-- The suspect table takes up to three reports a cycle in one chain of updates, which has not been through synthesis since, so its slack at 320 MHz is not known.
 - `top_full_maint_queue` fails (a listed known issue). Twelve uncorrectable tag entries of slice 0 are reported while the maintenance tracker runs a deletion that waits for a held snoop. Once the snoop is released, only the entries in sets 704 to 707 are deleted, and the other eight get no EvDeleted within 5,000 cycles. Their deletion requests appear to be dropped while the maintenance queue is full, and no later report queues them again once no operation reads the sets.
 - `top_ecc_many_sets` fails (a listed known issue). Six uncorrectable tag entries in six sets of slice 0 are read at once. The entries in sets 640 to 644 are deleted, each with one EvDeleted, but the entry in set 645 gets no EvDeleted within 3,500 cycles, although it is reported as `ErrTagFatal` twice. Its deletion request is lost, and no later report queues it again once no operation reads the set. The cause was not traced into the maintenance unit.
 - When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all eleven sources.
@@ -138,13 +137,12 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
 - `top_targets_flood` misses the streaming-miss bandwidth target beside a core WriteBack flood (design review row 19). The misses are limited to the 43 trackers that the architecture budgets for the full read rate, and the two flooding cores get the four trackers left. The misses reach 84.0% alone under that limit and 84.5% beside the flood (312 WriteBacks in 3,000 cycles), so the miss comes from the tracker budget and not from the flood.
-- `mem_data_buf` and `mem_data_buf_verilator` need the data buffer unit `rtl/kls_data_buf.sv`, which is not in this tree yet, so both fail to compile here.
 - The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
 - The unit testbench of the data buffer flips code words through the macro models of the `fakeregfile_64x64` mapping of each bank, and both it and the top-level hooks take a bank word as four 72-bit code words from bit 0 with the poison bit above them. Another mapping or layout stops the testbench from compiling or flips the wrong bits.
 - `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
-- The data buffer `kls_data_buf` (architecture, Data buffer) is built but not yet used by the slice. With it in place of the line buffers and writeback data, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, which was not resolved, so that integration is not in this tree.
+- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree: with it, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
 - The assertions of the combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` check only rules that hold for every input, because their inputs come from unreset state that Verilator starts at random values. Rules about their inputs, such as at most one hit way or at most one pending write of a line, are not checked there.
 - `kls_tracker_order` and `kls_tracker_wb` still write out their own lowest-set-bit function instead of using the library encoder `kls_first_set`.
