@@ -382,7 +382,7 @@ The move of the line buffers and the writeback data into one data buffer in macr
      - A miss takes writeback entry E for dirty victim V. V's S5 line waits in one queue while the owner's dirty ack data arrives in another, the ack line lands first and V's stale line lands on top of it, so E writes stale data to memory. A memory write that starts when the last ack is counted can also read the slot in the cycle in which the ack line is written and get the old data.
      - data corruption
      - S5 lines and ack lines share one ordered line queue, with the S5 line first within a cycle, and each bank writes the queue's lines in queue order. A writeback entry is committed, and its slot read, only when no write into its slot is on its way (``slot_busy_o``).
-     - ``test_dbuf.dirty_ack_behind_full_line_queue`` (``top_dbuf_dirty_ack``), ``test_dbuf.streams_with_victims_flood_and_acks`` (``top_dbuf_mixed``); unit testbench ``mem_data_buf`` (line queue order, slots complete only when every write has landed); unit testbench ``mem_port`` (ack lines behind victim lines, commits only of complete slots)
+     - ``test_dbuf.dirty_ack_behind_full_line_queue`` (``top_dbuf_dirty_ack``), ``test_dbuf.streams_with_victims_flood_and_acks`` (``top_dbuf_mixed``); unit testbench ``mem_data_buf`` (line queue order, slots complete only when every write has landed)
    * - 18
      - A read forwards from E, E's last W beat leaves and E frees, a miss takes E for victim Y, and the forward read, delayed behind other reads, copies Y's line for address X.
      - data corruption
