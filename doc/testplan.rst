@@ -405,6 +405,8 @@ Any other missed point still fails ``make coverage``, and so does a known miss t
 * ``full_rsp_queue``: the same test holds the core response channel while the WriteBacks wait for their responses, but the dataless response queue never fills, and the cause was not found.
 * ``full_mem_write_queue``: ``memory_writes_held`` (``top_full_queues``) holds AXI W ready low for 1,500 cycles under a stream of misses with dirty victims, but the write queue of the memory port never fills. Holding B in the same test fills the pending-write table.
 * ``full_wb_write_queue``: the same test holds AXI AW ready low for 1,500 cycles, but the write queue of the writeback buffer never fills.
+* ``reset_in_io_traffic``: ``reset_with_io_in_flight`` (``top_io_reset``) hit it on the tree where the coverage flow was built, before the review fixes and the back-to-back I/O response unit were merged. On the merged tree the test still passes, but it no longer resets the slice with an I/O transfer in the cover point's window, and the cause was not traced.
+* ``io_access_first_cycle_after_reset``: the same test, on the merged tree, no longer sends an I/O request in the first open cycle after a reset in I/O traffic, and the cause was not traced.
 
 Long tests
 ----------
@@ -479,7 +481,8 @@ Of the long tests above, only ``top_random_backpressure`` runs under coverage, b
      - ``make coverage JOBS=8``
 
 These figures were taken on a shared eight-core machine whose load average stayed between 40 and 60 during the run, so every wall time in the table is several times what the same run takes on an idle machine, and the processor time is inflated too.
-They were measured on 46 runs, before ``top_forwarding_entry`` joined the list. The coverage figures of the README come from those runs and a run of ``top_forwarding_entry`` alone through the same flow, judged together by ``dv/cover/report.py``.
+They were measured on 46 runs, before ``top_forwarding_entry`` joined the list.
+A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list, and the coverage figures of the README come from that run.
 
 The runs are independent and each uses one core, so on two cores ``make coverage`` takes about half its processor time, 42 minutes by this measurement, and less on an idle machine.
 On eight idle cores it is bound by the shared build and the longest run rather than by the processor time.

@@ -92,9 +92,9 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
-| Line coverage of `rtl/`, small build | at least 90% | 99.9% (3,100 of 3,102) | `make coverage` |
-| Branch coverage of `rtl/`, small build | at least 90% | 99.3% (1,129 of 1,137) | `make coverage` |
-| Cover points of `doc/testplan.rst` | every one hit | 81 of 88, 7 missed (see Known issues) | `make coverage` |
+| Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
+| Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
@@ -151,6 +151,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
 - The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
 - The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
-- The whole `make coverage` was not run again after the full-queue tests were added, so its figure above is that of the earlier tree. Run alone under Verilator with coverage, `top_full_queues` hits the full pending-write table (1,294 cycles) and the WriteBack of a partition without reserved trackers while every tracker is taken (45), and `top_full_maint_queue` hits the full maintenance queue (442). Four points are still missed and are listed with their reasons in `dv/cover/known_misses.txt`, which the report prints and does not fail on: the full request buffer of the ingress, the full dataless response queue and the full write queues of the memory port and of the writeback buffer.
-- `make coverage` took 32 minutes on eight jobs and 83 minutes of processor time, on a machine whose load average was 40 to 60, so it needs about 42 minutes on two cores by that measurement. With `make test` (at most about 48 minutes on two cores) and `make mutants`, whose time was not measured, the two-hour limit of CI on two cores is not shown to hold.
-- `make test` took 12 minutes (724 s for 101 tests on eight jobs, in a CI run on a clean clone), over the ten-minute aim. The slowest are `top_suspect_window` (399 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
+- Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
+- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). That is over the half-hour aim, and the two-hour limit on a two-core machine is not shown to hold.
+- `make test` runs over the ten-minute aim (1,041 s on eight jobs). The slowest are `top_suspect_window` (503 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
