@@ -16,7 +16,9 @@ from env.streams import Stream, prepare_shared  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from kls_model.maintenance import OP_DELETE, OP_READ_MAP, OP_READ_TAG, background_victim, decode_tag  # noqa: E402
+from kls_model.maintenance import OP_DELETE, OP_READ_MAP, background_victim  # noqa: E402
+from test_deletion import (command, delete, events, inject, model, place_of, read_tag,  # noqa: E402
+                           suspect_entries, wait_error)
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -48,10 +50,6 @@ async def start(dut, seed, name, core_part=None, configure=None, io=False):
     return env
 
 
-def model(env):
-    return env.model.model
-
-
 def quiet(env):
     return (not any(core.txns for core in env.cores) and not env.ring and not env.io.busy()
             and all(port.idle() and not port.by_tracker for port in env.ports))
@@ -62,70 +60,14 @@ async def settle(env):
     await env.cycles(10)
 
 
-def place_of(env, line):
-    """(slice, set, way) of a line in the event shadow, or None."""
-    for index, state in enumerate(model(env).slices):
-        place = state.where.get(line)
-        if place is not None:
-            return (index, *place)
-    return None
-
-
-def events(env, slice_index, kind, since=0):
-    return [event for event in env.ports[slice_index].event_log if event.kind == kind and event.cycle >= since]
-
-
 def errors_at(env, code, set_index, way, since=0):
     return [event for event in env.errors_seen(code)
             if (event.err_set, event.err_way) == (set_index, way) and event.cycle >= since]
 
 
-async def inject(env, hook, *args, **kwargs):
-    """Flip between clock edges, so that no RAM write of the same cycle undoes the flip."""
-    await FallingEdge(env.dut.clk)
-    env.log.info("injecting %s%s %s at cycle %d", hook.__name__, args, kwargs, env.cycle)
-    hook(env.dut, *args, **kwargs)
-    await env.cycles(1)
-
-
-async def wait_error(env, code, count, limit=2000):
-    await env.until(lambda: len(env.errors_seen(code)) >= count, limit, f"{count} reports of {Err(code).name}")
-
-
-async def command(env, slice_index, op, set_index, way):
-    await env.regs.send_maintenance(slice_index, op, set_index, way)
-    return await env.regs.collect_maintenance(slice_index)
-
-
-async def delete(env, slice_index, set_index, way):
-    env.log.info("deleting slice %d set %d way %d at cycle %d", slice_index, set_index, way, env.cycle)
-    word = await command(env, slice_index, OP_DELETE, set_index, way)
-    env.log.info("deletion answered %#018x at cycle %d", word, env.cycle)
-    return word
-
-
-async def read_tag(env, slice_index, set_index, way):
-    fields = decode_tag(await command(env, slice_index, OP_READ_TAG, set_index, way))
-    env.log.info("tag of slice %d set %d way %d: %s", slice_index, set_index, way, fields)
-    return fields
-
-
 async def read_map(env, slice_index, set_index):
     word = await command(env, slice_index, OP_READ_MAP, set_index, 0)
     return word & 0xFFFF
-
-
-async def suspect_entries(env, slice_index):
-    """Live suspect table entries as (set, way, count), sorted."""
-    regs = env.regs
-    entries = []
-    for index in range(16):
-        word = await regs.read(regs.addr("KLS_SLICE_SUSPECT", slice_index, index))
-        if word & regs.addr("KLS_SLICE_SUSPECT_VALID"):
-            entries.append((word & regs.addr("KLS_SLICE_SUSPECT_SET_MASK"),
-                            (word & regs.addr("KLS_SLICE_SUSPECT_WAY_MASK")) >> 16,
-                            (word & regs.addr("KLS_SLICE_SUSPECT_COUNT_MASK")) >> 24))
-    return sorted(entries)
 
 
 async def error_log(env, slice_index):
