@@ -8,6 +8,7 @@ import cocotb
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from env import CoreOp, Env, line_in  # noqa: E402
+from env.phases import MissPhases  # noqa: E402
 from env.streams import Stream, WriteBackFlood, make_dirty, prepare_shared  # noqa: E402
 
 RS = CoreOp.READ_SHARED
@@ -175,8 +176,10 @@ async def target_write_back_flood_bandwidth(dut):
 
     The architecture budgets about 43 trackers for the misses at full rate, so
     the flooding cores get a partition of their own with the four trackers that
-    are left, reserved. The stream is measured alone first with the same limits,
-    to show what the flood costs.
+    are left, reserved. The two unused partitions give up their reset reserve of
+    two trackers each, or the stream would find only 39 shared trackers. The
+    stream is measured alone first with the same limits, to show what the flood
+    costs, and the time of its misses in their trackers is split by phase.
     """
     env = Env(dut, seed=57, name="target_wb_flood")
     env.directed()
@@ -185,6 +188,8 @@ async def target_write_back_flood_bandwidth(dut):
     async def configure():
         await env.regs.set_partition(0, reserved_trackers=0, max_trackers=43)
         await env.regs.set_partition(1, reserved_trackers=4, max_trackers=4)
+        for idle in (2, 3):
+            await env.regs.set_partition(idle, reserved_trackers=0)
 
     await env.bring_up(configure)
     flooded = {core: [line_in(0, 768 + 4 * number + core - 6, 0) for number in range(32)] for core in (6, 7)}
@@ -196,7 +201,11 @@ async def target_write_back_flood_bandwidth(dut):
     fresh = (line_in(0, number % 768, 1 + number // 768) for number in range(100000))
     stream = Stream(env, cores=range(6), outstanding=16, fresh=fresh)
     env.log.info("stream alone")
+    phases = MissPhases(env)
+    phases.start()
     alone, _ = await measure_read_share(env, stream, 2000)
+    phases.stop()
+    phases.report(env.log)
     env.log.info("stream beside the flood")
     flood.start()
     before = flood.write_backs

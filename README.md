@@ -84,7 +84,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | AXI read bandwidth on streaming misses | at least 90% | 100% | `make test` |
 | AXI read bandwidth on streaming misses, every victim dirty | at least 90% | 100% | `make test` (`top_targets_victims`) |
 | AXI read bandwidth on streaming misses, victims modified in a core that acks with data | at least 90% | 100% | `make test` (`top_targets_victims`) |
-| AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 84.5% (84.0% with the same limits and no flood), missed | `make test` (`top_targets_flood`) |
+| AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 93.0% (92.8% with the same limits and no flood) | `make test` (`top_targets_flood`) |
 | Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
@@ -103,6 +103,19 @@ The isolation figure is measured with the same partition contract in both runs. 
 |---|---|---|---|---|---|
 | 0 (replay) | 8 | 40 | 8 | 32 | 4 |
 | 1 to 3 (streaming) | 2 | 13 | 2 | 18 | 1 |
+
+A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_flood` (the stream alone, 563 misses), against the architecture's budget of about 170. The memory's own latency of 150 cycles is most of it, and 43 trackers then carry 91.6% of the read rate.
+
+| Phase of a miss | Mean cycles |
+|---|---|
+| Admission to lookup pass | 3.3 |
+| Lookup pass to AR | 7.0 |
+| AR to first R beat | 155.1 |
+| First to last R beat | 3.0 |
+| Last R beat to fill pass | 4.3 |
+| Fill pass to data sent | 6.0 |
+| Data sent to CompAck (ring delay of one cycle each way) | 7.0 |
+| CompAck to retirement | 2.0 |
 
 Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
@@ -136,7 +149,6 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
-- `top_targets_flood` misses the streaming-miss bandwidth target beside a core WriteBack flood (design review row 19). The misses are limited to the 43 trackers that the architecture budgets for the full read rate, and the two flooding cores get the four trackers left. The misses reach 84.0% alone under that limit and 84.5% beside the flood (312 WriteBacks in 3,000 cycles), so the miss comes from the tracker budget and not from the flood.
 - The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
 - The unit testbench of the data buffer flips code words through the macro models of the `fakeregfile_64x64` mapping of each bank, and both it and the top-level hooks take a bank word as four 72-bit code words from bit 0 with the poison bit above them. Another mapping or layout stops the testbench from compiling or flips the wrong bits.
 - `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
