@@ -70,7 +70,9 @@ module kls_suspect #(
   logic   [OverflowWidth-1:0] overflow_count_q;
 
   stamp_t                     now;
-  stamp_t                     age              [Entries];
+  stamp_t                     now_next;
+  logic   [      Entries-1:0] old_q;
+  logic   [      Entries-1:0] old_next;
   logic   [      Entries-1:0] live;
   logic                       any_requested;
   index_t                     requested_index;
@@ -89,15 +91,20 @@ module kls_suspect #(
   end
 
   assign now = time_q[TimeWidth-1:TickShift];
+  assign now_next = now + stamp_t'(&time_q[TickShift-1:0]);
+
+  // Find the entries that are older than the window in the next cycle
+  // The age is compared a cycle ahead and kept in a flag, so the error chain below starts from
+  // registers rather than from the tick counter and a subtraction per entry.
+  always_comb begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      old_next[entry] = old_q[entry] || now_next - stamp_q[entry] > stamp_t'(WindowTicks);
+    end
+  end
 
   // Find live entries
   // An entry waiting for its deletion never expires.
-  always_comb begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      age[entry]  = now - stamp_q[entry];
-      live[entry] = valid_q[entry] && (requested_q[entry] || age[entry] <= stamp_t'(WindowTicks));
-    end
-  end
+  assign live = valid_q & (requested_q | ~old_q);
 
   // Pick the lowest waiting entry
   always_comb begin
@@ -130,72 +137,139 @@ module kls_suspect #(
     end
   end
 
-  // Count, allocate or drop the errors of the cycle, one port after the other
-  // Each port sees the entries that the ports before it counted or allocated, so errors of one
-  // cycle on one way add up on a single entry. An error on an entry that waits for its deletion
-  // is neither counted nor dropped.
+  // Compare each error with the live entries and with the errors of the other ports
+  // The ports of one cycle are resolved side by side rather than one after the other: errors on
+  // one line form a group led by its lowest port, and the leaders of new lines take the free
+  // entries in port order.
+  localparam int unsigned RankWidth = $clog2(Ports + 1);
+
+  typedef logic [RankWidth-1:0] rank_t;
+
+  logic  [Ports-1:0][Entries-1:0] entry_hit;
+  logic  [Ports-1:0]              entry_found;
+  logic  [Ports-1:0][  Ports-1:0] same_line;
+  logic  [Ports-1:0][Entries-1:0] free_pick;
+  logic  [Ports-1:0]              leader;
+  rank_t [Ports-1:0]              rank;
+  rank_t [Ports-1:0]              members;
+  logic  [Ports-1:0]              allocates;
+  logic  [Ports-1:0]              dropped;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int entry = 0; entry < Entries; entry++) begin
+        entry_hit[port][entry] = err_valid_i[port] && live[entry] &&
+            set_q[entry] == err_set_i[port] && way_q[entry] == err_way_i[port];
+      end
+      entry_found[port] = entry_hit[port] != '0;
+      for (int other = 0; other < Ports; other++) begin
+        same_line[other][port] = err_valid_i[other] && err_valid_i[port] &&
+            err_set_i[other] == err_set_i[port] && err_way_i[other] == err_way_i[port];
+      end
+    end
+  end
+
+  // Find the lowest free entries, one for each port at most
+  always_comb begin
+    logic [Entries-1:0] remaining;
+    remaining = ~live;
+    for (int pick = 0; pick < Ports; pick++) begin
+      free_pick[pick] = remaining & (~remaining + 1'b1);
+      remaining       = remaining & ~free_pick[pick];
+    end
+  end
+
+  // Pick the leader of each new line, its rank among the leaders and its group size
+  always_comb begin
+    rank_t leaders;
+    leaders = '0;
+    for (int port = 0; port < Ports; port++) begin
+      leader[port] = err_valid_i[port] && !entry_found[port];
+      for (int other = 0; other < port; other++) begin
+        if (same_line[other][port]) begin
+          leader[port] = 1'b0;
+        end
+      end
+      rank[port] = leaders;
+      members[port] = rank_t'(1);
+      for (int other = port + 1; other < Ports; other++) begin
+        members[port] = members[port] + rank_t'(same_line[port][other]);
+      end
+      allocates[port] = leader[port] && free_pick[leaders] != '0;
+      leaders = leaders + rank_t'(leader[port]);
+    end
+  end
+
+  // Drop the errors whose group found no free entry
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      dropped[port] = err_valid_i[port] && !entry_found[port];
+      for (int other = 0; other <= port; other++) begin
+        if (allocates[other] && (other == port || same_line[other][port])) begin
+          dropped[port] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Count the errors on live entries, and fill the entries of new lines
+  // An error on an entry that waits for its deletion is neither counted nor dropped.
   logic   [  Entries-1:0] valid_d;
   logic   [  Entries-1:0] requested_d;
-  set_t                   set_d        [Entries];
-  way_t                   way_d        [Entries];
-  logic   [          1:0] count_d      [Entries];
-  stamp_t                 stamp_d      [Entries];
+  set_t                   set_d       [Entries];
+  way_t                   way_d       [Entries];
+  logic   [          1:0] count_d     [Entries];
+  stamp_t                 stamp_d     [Entries];
+  logic   [  Entries-1:0] allocated;
   logic   [DropWidth-1:0] drops;
   set_t                   drop_set;
   way_t                   drop_way;
-  logic   [  Entries-1:0] full_at_drop;
 
   always_comb begin
-    valid_d      = live;
-    requested_d  = requested_q;
-    set_d        = set_q;
-    way_d        = way_q;
-    count_d      = count_q;
-    stamp_d      = stamp_q;
-    drops        = '0;
-    drop_set     = '0;
-    drop_way     = '0;
-    full_at_drop = '1;
+    valid_d     = live;
+    requested_d = requested_q;
+    set_d       = set_q;
+    way_d       = way_q;
+    count_d     = count_q;
+    stamp_d     = stamp_q;
+    allocated   = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      logic [2:0] total;
+      total = 3'(count_q[entry]);
+      for (int port = 0; port < Ports; port++) begin
+        total = total + 3'(entry_hit[port][entry]);
+      end
+      if (live[entry] && !requested_q[entry] && total != 3'(count_q[entry])) begin
+        count_d[entry]     = total >= 3'(DeleteCount) ? DeleteCount : total[1:0];
+        requested_d[entry] = total >= 3'(DeleteCount);
+      end
+    end
     for (int port = 0; port < Ports; port++) begin
-      logic   [Entries-1:0] hit;
-      logic                 found;
-      logic                 any_free;
-      index_t               free_index;
       for (int entry = 0; entry < Entries; entry++) begin
-        hit[entry] = valid_d[entry] && set_d[entry] == err_set_i[port] &&
-            way_d[entry] == err_way_i[port];
-      end
-      found = hit != '0;
-      any_free = 1'b0;
-      free_index = '0;
-      for (int entry = Entries - 1; entry >= 0; entry--) begin
-        if (!valid_d[entry]) begin
-          free_index = index_t'(entry);
-          any_free   = 1'b1;
+        if (allocates[port] && free_pick[rank[port]][entry]) begin
+          valid_d[entry] = 1'b1;
+          requested_d[entry] = int'(members[port]) >= int'(DeleteCount);
+          set_d[entry] = err_set_i[port];
+          way_d[entry] = err_way_i[port];
+          count_d[entry] = int'(members[port]) >= int'(DeleteCount) ? DeleteCount : 2'(members[port]);
+          stamp_d[entry] = now;
+          allocated[entry] = 1'b1;
         end
       end
-      if (err_valid_i[port] && found && !(|(hit & requested_d))) begin
-        for (int entry = 0; entry < Entries; entry++) begin
-          if (hit[entry]) begin
-            count_d[entry] = count_d[entry] + 1'b1;
-            requested_d[entry] = count_d[entry] == DeleteCount;
-          end
-        end
-      end else if (err_valid_i[port] && !found && any_free) begin
-        valid_d[free_index]     = 1'b1;
-        requested_d[free_index] = 1'b0;
-        set_d[free_index]       = err_set_i[port];
-        way_d[free_index]       = err_way_i[port];
-        count_d[free_index]     = 2'd1;
-        stamp_d[free_index]     = now;
-      end else if (err_valid_i[port] && !found) begin
-        if (drops == '0) begin
-          drop_set = err_set_i[port];
-          drop_way = err_way_i[port];
-        end
-        drops = drops + 1'b1;
-        full_at_drop &= valid_d;
+    end
+  end
+
+  // Report the first dropped error and the number dropped
+  always_comb begin
+    drops    = '0;
+    drop_set = '0;
+    drop_way = '0;
+    for (int port = Ports - 1; port >= 0; port--) begin
+      if (dropped[port]) begin
+        drop_set = err_set_i[port];
+        drop_way = err_way_i[port];
       end
+      drops = drops + DropWidth'(dropped[port]);
     end
   end
 
@@ -204,6 +278,7 @@ module kls_suspect #(
     if (!rst_ni) begin
       valid_q     <= '0;
       requested_q <= '0;
+      old_q       <= '0;
       for (int entry = 0; entry < Entries; entry++) begin
         set_q[entry]   <= '0;
         way_q[entry]   <= '0;
@@ -217,6 +292,7 @@ module kls_suspect #(
       way_q       <= way_d;
       count_q     <= count_d;
       stamp_q     <= stamp_d;
+      old_q       <= old_next & ~allocated;
       if (del_take) begin
         valid_q[del_index]     <= 1'b0;
         requested_q[del_index] <= 1'b0;
@@ -225,6 +301,10 @@ module kls_suspect #(
   end
 
   // Count dropped errors, saturating
+  logic [OverflowWidth:0] overflow_sum;
+
+  assign overflow_sum = {1'b0, overflow_count_q} + (OverflowWidth + 1)'(drops);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       overflow_q       <= 1'b0;
@@ -237,11 +317,7 @@ module kls_suspect #(
         overflow_set_q <= drop_set;
         overflow_way_q <= drop_way;
       end
-      if (32'(overflow_count_q) + 32'(drops) >= 2 ** OverflowWidth) begin
-        overflow_count_q <= '1;
-      end else begin
-        overflow_count_q <= overflow_count_q + OverflowWidth'(drops);
-      end
+      overflow_count_q <= overflow_sum[OverflowWidth] ? '1 : overflow_sum[OverflowWidth-1:0];
     end
   end
 
@@ -288,7 +364,7 @@ module kls_suspect #(
   else $error("kls_suspect: deletion request changed before it was taken");
   assert property (@(posedge clk_i) disable iff (!rst_ni) del_valid_o |-> requested_q[del_index])
   else $error("kls_suspect: deletion request for an entry that did not ask for one");
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drops != '0 |-> &full_at_drop)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drops != '0 |-> &valid_d)
   else $error("kls_suspect: error dropped while an entry was free");
   assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q & requested_q) == requested_q)
   else $error("kls_suspect: deletion pending on an invalid entry");
