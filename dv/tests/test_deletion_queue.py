@@ -1,0 +1,149 @@
+"""Deletions behind a busy maintenance tracker"""
+
+import sys
+from collections import Counter
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from env import CoreOp, Err, EventKind, line_in  # noqa: E402
+from env.inject import flip_tag  # noqa: E402
+from kls_model.maintenance import OP_DELETE  # noqa: E402
+from test_deletion import (check_deleted_way_unused, events, hit_for_tag_error, inject, model, place_of,  # noqa: E402
+                           settle, start, wait_error)
+from test_review3 import errors_at, place_lines  # noqa: E402
+
+RS = CoreOp.READ_SHARED
+RU = CoreOp.READ_UNIQUE
+EV = CoreOp.EVICT
+SPLIT = [0, 0, 0, 0, 1, 1, 1, 1]
+
+# Four suspect-table deletions fill the maintenance unit's queue of internal requests
+QUEUE_FILL = 4
+
+
+def deleted_places(env, slice_index, since=0):
+    return Counter((event.set, event.way) for event in events(env, slice_index, EventKind.DELETED, since))
+
+
+def check_once(env, counts, places, what):
+    """Every place in places has exactly one EvDeleted, and no other place has one."""
+    wanted = Counter(places)
+    env.log.info("%s: EvDeleted per entry %s", what, dict(sorted(counts.items())))
+    for place in sorted(set(counts) | set(wanted)):
+        env.check(counts[place] == wanted[place], f"{what}: set {place[0]} way {place[1]} has {counts[place]} "
+                                                  f"EvDeleted, {wanted[place]} expected")
+
+
+async def corrected_errors(env, line, cores):
+    """One corrected tag error on the entry of a line per core, each found by that core's hit."""
+    slice_index, set_index, way = place_of(env, line)
+    for core in cores:
+        model(env).expect_error(Err.TAG_CORRECTED)
+        await inject(env, flip_tag, slice_index, set_index, way, bits=1)
+        await hit_for_tag_error(env, line, core)
+    return slice_index, set_index, way
+
+
+async def wait_deleted(env, slice_index, places, since, limit):
+    """Wait for an EvDeleted of every place, and name the ones missing after limit cycles."""
+    start_cycle = env.cycle
+    missing = list(places)
+    while missing and env.cycle - start_cycle <= limit:
+        await env.cycles(10)
+        counts = deleted_places(env, slice_index, since)
+        missing = [place for place in places if not counts[place]]
+    env.check(not missing, f"no EvDeleted within {limit} cycles for {len(missing)} of {len(places)} entries: "
+                           f"{missing}")
+    env.raise_errors()
+
+
+# Miss whose fill finds a bad way
+
+@cocotb.test()
+async def fill_finds_fatal_way_behind_waiting_deletion(dut):
+    """A miss that a deletion waits for finds another way of its set uncorrectable with the queue full.
+
+    Partition 1 has only way 3 of set S, where core 4 owns line A modified. Core 5's miss M on
+    line B takes way 3 and must back-invalidate A, and the ring holds that SnpInvalidate for
+    HOLD cycles. A register deletion of way 3 then waits for M on the maintenance tracker.
+    Meanwhile four suspect-table deletions fill the maintenance queue, six entries of other
+    sets turn uncorrectable and are read, and the tag of line C in another way of S turns
+    uncorrectable, so that M's fill is the first pass to find it. Every request must complete
+    within HOLD + 2000 cycles, and every deletion must be reported within 4000 cycles of the
+    end of the hold, exactly once.
+    """
+    hold = 2500
+    env = await start(dut, 701, "fill_finds_fatal", core_part=SPLIT, masks={1: 0x08})
+    set_index = 680
+    line_a, line_b, line_c = (line_in(0, set_index, number) for number in range(3))
+    fatal_sets = range(688, 694)
+    fatal_lines = [line_in(0, number, 0) for number in fatal_sets]
+    readers = [line_in(0, number, 1) for number in fatal_sets]
+    suspects = [line_in(0, 696 + number, 0) for number in range(QUEUE_FILL)]
+    env.prefill([line_a, line_b, line_c] + fatal_lines + readers + suspects)
+
+    # Place the lines
+    await env.run(4, RU, line_a)
+    await place_lines(env, [line_c] + fatal_lines + suspects, cores=range(4))
+    env.check(place_of(env, line_a) == (0, set_index, 3), f"line A placed at {place_of(env, line_a)}")
+    bad_way = place_of(env, line_c)[2]
+    fatal_places = [place_of(env, line)[1:] for line in fatal_lines]
+    env.log.info("line C in way %d of set %d; entries to break %s", bad_way, set_index, fatal_places)
+
+    # Start M and hold its back-invalidation
+    env.delays["snoop"] = (hold, hold)
+    miss = env.request(5, RS, line_b)
+    await env.until(lambda: env.snoops(line_a), 1000, "the back-invalidation of line A")
+    released = env.cycle + hold
+    env.delays["snoop"] = (1, 10)
+    await env.regs.send_maintenance(0, OP_DELETE, set_index, 3)
+    sent = env.cycle
+    env.log.info("deletion of way 3 sent at cycle %d; the snoop reaches core 4 at cycle %d", sent, released)
+
+    # Fill the maintenance queue with suspect-table deletions
+    suspect_places = []
+    for number, line in enumerate(suspects):
+        suspect_places.append((await corrected_errors(env, line, cores=(number % 4,) * 3))[1:])
+    env.log.info("suspect-table deletions of %s requested by cycle %d", suspect_places, env.cycle)
+
+    # Break the entries of other sets and of line C, and read the other sets
+    model(env).expect_error(Err.TAG_FATAL, 256)
+    for place in fatal_places:
+        await inject(env, flip_tag, 0, *place, bits=2)
+    await inject(env, flip_tag, 0, set_index, bad_way, bits=2)
+    reads = [env.request(number % 4, RS, line) for number, line in enumerate(readers)]
+    await env.wait(reads, limit=hold + 2000)
+    await wait_error(env, Err.TAG_FATAL, len(fatal_places))
+    env.log.info("%d uncorrectable entries of other sets reported by cycle %d", len(fatal_places), env.cycle)
+    env.check(env.cycle < released, f"the queue was filled only at cycle {env.cycle}, after the hold ended")
+
+    # Let M fill and every deletion run
+    await env.wait(miss, limit=hold + 2000)
+    word = await env.regs.collect_maintenance(0)
+    await wait_deleted(env, 0, [(set_index, 3), (set_index, bad_way)] + fatal_places + suspect_places, sent,
+                       max(released + 4000 - env.cycle, 0))
+    await settle(env)
+    fills = [event.cycle for event in env.commit_log.get(line_b, [])
+             if event.tracker == miss.tracker and event.line_valid and event.cycle >= sent]
+    found = [event.cycle for event in errors_at(env, Err.TAG_FATAL, set_index, bad_way)]
+    env.log.info("M answered at %s (%d cycles after its request), fills at %s; line C reported uncorrectable at "
+                 "%s; deletion answered %#018x", miss.answered_at_port, miss.answered_at_port - miss.issued,
+                 fills, found, word)
+    env.check(bool(found) and found[0] >= released,
+              f"way {bad_way} of set {set_index} was first reported at {found[:1]}, before M's fill could run")
+    env.check(place_of(env, line_b) is None and not env.cores[5].holds(line_b),
+              f"line B still at {place_of(env, line_b)} or in core 5 after way 3 was deleted")
+    env.check(env.memory_line(line_a) == env.golden.value(line_a), "memory lacks the newest value of line A")
+    check_once(env, deleted_places(env, 0, sent),
+               [(set_index, 3), (set_index, bad_way)] + fatal_places + suspect_places, "after the hold")
+
+    # Check that no deleted way is allocated again
+    await check_deleted_way_unused(env, 0, set_index, [3, bad_way], count=8)
+    for number, place in zip(fatal_sets, fatal_places):
+        await check_deleted_way_unused(env, 0, number, [place[1]], count=8)
+    await env.finish()

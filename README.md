@@ -132,6 +132,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it), but no test reaches a deletion lookup whose way another tracker holds.
 - `top_full_maint_queue` fails (a listed known issue). Twelve uncorrectable tag entries of slice 0 are reported while the maintenance tracker runs a deletion that waits for a held snoop. Once the snoop is released, only the entries in sets 704 to 707 are deleted, and the other eight get no EvDeleted within 5,000 cycles. Their deletion requests appear to be dropped while the maintenance queue is full, and no later report queues them again once no operation reads the sets.
 - `top_ecc_many_sets` fails (a listed known issue). Six uncorrectable tag entries in six sets of slice 0 are read at once. The entries in sets 640 to 644 are deleted, each with one EvDeleted, but the entry in set 645 gets no EvDeleted within 3,500 cycles, although it is reported as `ErrTagFatal` twice. Its deletion request is lost, and no later report queues it again once no operation reads the set. The cause was not traced into the maintenance unit.
+- `top_delete_fill_fatal` fails (a listed known issue). A deletion of way 3 of set 680 waits for a miss whose fill finds way 0 of the set uncorrectable, after four suspect-table deletions have filled the maintenance queue and six entries of sets 688 to 693 have turned uncorrectable. Nothing hangs: the miss completes, and way 3 and the four suspect entries are deleted once each. The seven uncorrectable entries get no EvDeleted within 4,000 cycles of the end of the hold, so their deletion requests are lost, as in `top_full_maint_queue`.
 - When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all eleven sources.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
