@@ -13,9 +13,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from env import CoreOp, Err, EventKind, line_in  # noqa: E402
 from env.inject import flip_tag  # noqa: E402
 from kls_model.maintenance import OP_DELETE  # noqa: E402
-from test_deletion import (check_deleted_way_unused, events, hit_for_tag_error, inject, model, place_of,  # noqa: E402
-                           settle, start, wait_error)
-from test_review3 import errors_at, place_lines  # noqa: E402
+from test_deletion import (check_deleted_way_unused, check_suspects, events, hit_for_tag_error, inject,  # noqa: E402
+                           model, place_of, settle, start, suspect_entries, wait_error)
+from test_review3 import error_log, errors_at, place_lines  # noqa: E402
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -146,4 +146,59 @@ async def fill_finds_fatal_way_behind_waiting_deletion(dut):
     await check_deleted_way_unused(env, 0, set_index, [3, bad_way], count=8)
     for number, place in zip(fatal_sets, fatal_places):
         await check_deleted_way_unused(env, 0, number, [place[1]], count=8)
+    await env.finish()
+
+
+# One upset read by back-to-back hits
+
+@cocotb.test()
+async def upset_read_on_four_consecutive_cycles(dut):
+    """One tag upset read by hits to its set in four consecutive cycles is logged and counted once.
+
+    Two rounds each flip one bit of the same entry and send four hits to its set, which must
+    pass the pipeline in four consecutive cycles. Each round must add one ErrTagCorrected to
+    the event port and to SLICE_ERR_COUNT, and one count to the suspect entry.
+    """
+    env = await start(dut, 702, "upset_four_hits")
+    set_index = 682
+    lines = [line_in(0, set_index, number) for number in range(4)]
+    env.prefill(lines)
+    await place_lines(env, lines, cores=range(4))
+    slice_index, _, way = place_of(env, lines[0])
+    env.delays["request"] = (1, 1)
+    for port in env.ports:
+        port.prefer_ready = 1.0
+
+    for upset in range(2):
+        count_before, _ = await error_log(env, slice_index)
+        since = env.cycle
+
+        # Flip one bit, then hit the set from four cores at once
+        model(env).expect_error(Err.TAG_CORRECTED)
+        await inject(env, flip_tag, slice_index, set_index, way, bits=1)
+        txns = [env.request(core, RS, lines[core]) for core in range(4)]
+        await env.wait(txns)
+        for core, line in enumerate(lines):
+            await env.run(core, EV, line)
+        await settle(env)
+
+        # Compare the reports with one upset
+        passes = sorted(event.cycle for txn in txns for event in env.commit_log.get(txn.line, [])
+                        if event.tracker == txn.tracker and event.cycle >= since and event.hit)
+        reports = errors_at(env, Err.TAG_CORRECTED, set_index, way, since)
+        count_after, _ = await error_log(env, slice_index)
+        entries = await suspect_entries(env, slice_index)
+        env.log.info("upset %d: hits accepted at %s, passed at %s; %d ErrTagCorrected, SLICE_ERR_COUNT %d to %d, "
+                     "suspect table %s", upset + 1, sorted(txn.accepted for txn in txns), passes, len(reports),
+                     count_before, count_after, entries)
+        env.check(len(passes) == 4 and passes[-1] - passes[0] == 3,
+                  f"upset {upset + 1}: the four hits passed at cycles {passes}, not in four consecutive cycles")
+        env.check(len(reports) == 1, f"upset {upset + 1}: {len(reports)} ErrTagCorrected reports, 1 expected")
+        env.check(count_after - count_before == 1,
+                  f"upset {upset + 1}: SLICE_ERR_COUNT went from {count_before} to {count_after}")
+        env.check(entries == [(set_index, way, upset + 1)],
+                  f"upset {upset + 1}: suspect table {entries}, count {upset + 1} on set {set_index} way {way} "
+                  "expected")
+        await check_suspects(env, slice_index, f"after upset {upset + 1}")
+    env.check(not events(env, slice_index, EventKind.DELETED), "two upsets deleted the entry")
     await env.finish()
