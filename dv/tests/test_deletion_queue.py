@@ -12,9 +12,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from env import CoreOp, Err, EventKind, line_in  # noqa: E402
 from env.inject import flip_tag  # noqa: E402
-from kls_model.maintenance import OP_DELETE  # noqa: E402
-from test_deletion import (check_deleted_way_unused, check_suspects, events, hit_for_tag_error, inject,  # noqa: E402
-                           model, place_of, settle, start, suspect_entries, wait_error)
+from kls_model.maintenance import OP_DELETE, WINDOW_MAX, WINDOW_MIN  # noqa: E402
+from test_deletion import (check_deleted_way_unused, check_suspects, events, hit_for_tag_error, idle,  # noqa: E402
+                           inject, model, place_of, settle, start, suspect_entries, wait_error)
 from test_review3 import error_log, errors_at, place_lines  # noqa: E402
 
 RS = CoreOp.READ_SHARED
@@ -201,4 +201,96 @@ async def upset_read_on_four_consecutive_cycles(dut):
                   "expected")
         await check_suspects(env, slice_index, f"after upset {upset + 1}")
     env.check(not events(env, slice_index, EventKind.DELETED), "two upsets deleted the entry")
+    await env.finish()
+
+
+# Third error late in the window
+
+@cocotb.test()
+async def third_error_late_in_window_behind_busy_tracker(dut):
+    """A third corrected error just inside the suspect window, while the tracker is busy, deletes the entry.
+
+    The maintenance tracker runs a deletion of a line that core 2 owns, whose SnpInvalidate the
+    held snoop channel keeps in the slice. The target entry takes its first two corrected errors,
+    then six other entries take three each, so their deletions fill the maintenance queue and
+    the target's request must stay in the suspect table. The cache idles until the third error
+    of the target lands WINDOW_MIN - 200 cycles after its first, and then until every window
+    has passed. Eight new corrected errors then need table entries. Once the snoop is released,
+    the target and the six others must each be deleted exactly once within 4000 cycles, each
+    with one ErrSuspectDelete. The test idles about 2^20 + 2^16 cycles with the port monitors
+    stopped, as the window case of the suspect tests does.
+    """
+    env = await start(dut, 703, "late_third_error")
+    owned = line_in(0, 720, 0)
+    target = line_in(0, 721, 0)
+    fillers = [line_in(0, 722 + number, 0) for number in range(QUEUE_FILL + 2)]
+    fresh = [line_in(0, 730 + number, 0) for number in range(8)]
+    env.prefill([owned, target] + fillers + fresh)
+    await place_lines(env, [target] + fillers + fresh, cores=(0, 1, 3))
+    await env.run(2, RU, owned)
+    await settle(env)
+    owner_place = place_of(env, owned)
+    target_place = place_of(env, target)[1:]
+
+    # Keep the maintenance tracker on the owned line behind the held snoop channel
+    port = env.ports[0]
+    port.ready_probability["snp"] = 0.0
+    await env.regs.send_maintenance(0, OP_DELETE, *owner_place[1:])
+    await env.cycles(50)
+    since = env.cycle
+    env.log.info("deletion of %s waits for its snoop at cycle %d", owner_place, env.cycle)
+
+    # Give the target its first two errors, then fill the queue
+    await corrected_errors(env, target, cores=(0,))
+    await env.until(lambda: errors_at(env, Err.TAG_CORRECTED, *target_place), 200, "the target's first report")
+    first = errors_at(env, Err.TAG_CORRECTED, *target_place)[0].cycle
+    await corrected_errors(env, target, cores=(1,))
+    filler_places = []
+    for number, line in enumerate(fillers):
+        filler_places.append((await corrected_errors(env, line, cores=(number % 2, 3, 0)))[1:])
+    await settle(env)
+    env.log.info("first error of the target %s at cycle %d; fillers %s requested by cycle %d", target_place,
+                 first, filler_places, env.cycle)
+
+    # Land the third error in the last cycles of the window
+    await idle(env, first + WINDOW_MIN - 200 - env.cycle)
+    await corrected_errors(env, target, cores=(3,))
+    await env.until(lambda: len(errors_at(env, Err.TAG_CORRECTED, *target_place)) >= 3, 200,
+                    "the target's third report")
+    third = errors_at(env, Err.TAG_CORRECTED, *target_place)[-1].cycle
+    env.log.info("third error of the target at cycle %d, %d cycles after its first, %d before WINDOW_MIN",
+                 third, third - first, first + WINDOW_MIN - third)
+    env.check(third - first < WINDOW_MIN, f"the third error came {third - first} cycles after the first, outside "
+                                          "the window")
+    await settle(env)
+    env.log.info("suspect table after the third error: %s", await suspect_entries(env, 0))
+
+    # Pass every window while the tracker stays busy, then ask for table entries
+    await idle(env, first + WINDOW_MAX + 2000 - env.cycle)
+    env.log.info("suspect table after every window: %s", await suspect_entries(env, 0))
+    for number, line in enumerate(fresh):
+        model(env).expect_error(Err.TAG_CORRECTED)
+        await inject(env, flip_tag, *place_of(env, line), bits=1)
+        await hit_for_tag_error(env, line, (0, 1, 3)[number % 3])
+    await settle(env)
+    env.check(not deleted_places(env, 0, since), "an entry was deleted while the maintenance tracker was busy")
+
+    # Release the snoop and let every deletion run
+    port.ready_probability["snp"] = 1.0
+    released = env.cycle
+    word = await env.regs.collect_maintenance(0)
+    env.log.info("deletion of the owned line answered %#018x at cycle %d", word, env.cycle)
+    wanted = [owner_place[1:], target_place] + filler_places
+    await wait_deleted(env, 0, wanted, since, 4000)
+    await env.until(lambda: len(env.errors_seen(Err.SUSPECT_DELETE)) >= len(wanted) - 1, 200,
+                    "ErrSuspectDelete of every suspect-table deletion")
+    await settle(env)
+    await env.cycles(100)
+    env.log.info("every deletion reported by cycle %d, %d cycles after the release", env.cycle, env.cycle - released)
+    check_once(env, deleted_places(env, 0, since), wanted, "after the release")
+    for place in [target_place] + filler_places:
+        reports = errors_at(env, Err.SUSPECT_DELETE, *place, since)
+        env.check(len(reports) == 1, f"{len(reports)} ErrSuspectDelete for set {place[0]} way {place[1]}, 1 expected")
+    await check_suspects(env, 0, "after the deletions")
+    await check_deleted_way_unused(env, 0, target_place[0], [target_place[1]], count=8)
     await env.finish()
