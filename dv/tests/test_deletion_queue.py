@@ -10,8 +10,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from env import CoreOp, Err, EventKind, line_in  # noqa: E402
+from env import Ack, CoreOp, Err, EventKind, line_in  # noqa: E402
 from env.inject import flip_tag  # noqa: E402
+from env.streams import Stream, prepare_shared  # noqa: E402
 from kls_model.maintenance import OP_DELETE, WINDOW_MAX, WINDOW_MIN  # noqa: E402
 from test_deletion import (check_deleted_way_unused, check_suspects, events, hit_for_tag_error, idle,  # noqa: E402
                            inject, model, place_of, settle, start, suspect_entries, wait_error)
@@ -19,6 +20,7 @@ from test_review3 import error_log, errors_at, place_lines  # noqa: E402
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
+WB = CoreOp.WRITE_BACK
 EV = CoreOp.EVICT
 SPLIT = [0, 0, 0, 0, 1, 1, 1, 1]
 
@@ -294,3 +296,112 @@ async def third_error_late_in_window_behind_busy_tracker(dut):
     await check_suspects(env, 0, "after the deletions")
     await check_deleted_way_unused(env, 0, target_place[0], [target_place[1]], count=8)
     await env.finish()
+
+
+# Deletion lookup of a held way
+
+async def deletion_of_held_way(dut, seed, name, writeback):
+    """Delete the way of a line that core 7's tracker holds, beside a stream of hits to other sets."""
+    hold = 2500
+    window = 1000
+    env = await start(dut, seed, name)
+    set_index = 684
+    line = line_in(0, set_index, 0)
+    hot = [line_in(0, number, 0) for number in range(0, 1024, 16) if number != set_index]
+    env.prefill([line] + hot)
+    await prepare_shared(env, hot)
+
+    # Leave the line dirty in the slice or modified in core 7
+    await env.run(6, RU, line)
+    await env.run(6, WB, line)
+    if writeback:
+        await env.run(7, RU, line)
+    await settle(env)
+    slice_index, _, way = place_of(env, line)
+
+    # Measure hits to other sets without the deletion
+    env.delays.update({"request": (1, 1), "ack": (1, 1), "data": (1, 1), "rsp": (1, 1)})
+    for port in env.ports:
+        port.prefer_ready = 1.0
+    stream = Stream(env, cores=range(4), outstanding=16, lines=hot)
+    stream.start()
+    await env.cycles(200)
+    accepted = env.ports[0].accepted_count()
+    await env.cycles(window)
+    baseline = env.ports[0].accepted_count() - accepted
+
+    # Record when the holder's last message reaches the slice
+    retired = []
+    port = env.ports[0]
+    ack_sample, data_sample = port._on_ack, port._on_write_data
+
+    def on_ack(core, ident, kind, data, poison, on_sent):
+        if core == 7 and kind in (Ack.COMP_ACK, Ack.COMP_ACK_DATA):
+            retired.append(env.cycle)
+        ack_sample(core, ident, kind, data, poison, on_sent)
+
+    def on_write_data(item):
+        if item[2] == 7:
+            retired.append(env.cycle)
+        data_sample(item)
+
+    port._on_ack, port._on_write_data = on_ack, on_write_data
+
+    # Start the holder with its CompAck or pulled data held in the ring
+    env.cores[7].ack_delay = (hold, hold)
+    holder = env.request(7, WB if writeback else RU, line)
+    if writeback:
+        await env.until(lambda: holder.pulled, 1000, "the pull of the WriteBack")
+    else:
+        await env.until(lambda: holder.answered is not None, 1000, "the DataUnique at core 7")
+    env.cores[7].ack_delay = None
+    started = env.cycle
+    await env.regs.send_maintenance(slice_index, OP_DELETE, set_index, way)
+    sent = env.cycle
+    env.log.info("%s of core 7 holds way %d of set %d from cycle %d; deletion sent at cycle %d",
+                 holder.op.name, way, set_index, started, sent)
+
+    # Measure hits to other sets while the deletion waits
+    await env.cycles(100)
+    accepted = env.ports[0].accepted_count()
+    await env.cycles(window)
+    waiting = env.ports[0].accepted_count() - accepted
+    env.check(not events(env, slice_index, EventKind.DELETED, since=sent),
+              "the entry was deleted while another tracker held it")
+    stream.stop()
+
+    # Let the holder retire and the deletion run
+    await env.wait(holder, limit=hold + 1000)
+    word = await env.regs.collect_maintenance(slice_index)
+    await settle(env)
+    deleted = events(env, slice_index, EventKind.DELETED, since=sent)
+    env.log.info("FIGURE hits accepted in %d cycles: %d before the deletion, %d while it waits", window, baseline,
+                 waiting)
+    commits = [(event.cycle, event.tracker, event.hit, event.line_valid) for event in env.commit_log.get(line, [])
+               if event.cycle >= sent]
+    env.log.info("deletion answered %#018x; holder's last message at %s; EvDeleted at %s; EvCommit of the line "
+                 "(cycle, tracker, hit, valid) %s", word, retired, [event.cycle for event in deleted], commits)
+    check_once(env, Counter((event.set, event.way) for event in deleted), [(set_index, way)], "after the holder")
+    env.check(bool(retired) and bool(deleted) and deleted[0].cycle > retired[-1],
+              "the entry was deleted before its holder's last message reached the slice")
+    env.check(not env.cores[7].holds(line), "core 7 still holds the line of the deleted entry")
+    env.check(place_of(env, line) is None, f"the line is still at {place_of(env, line)}")
+    await env.until(lambda: env.memory_line(line) == env.golden.value(line), 1000,
+                    "the newest value of the line reaching memory")
+    env.check(baseline >= window - 10, f"only {baseline} hits accepted in {window} cycles without a deletion")
+    env.check(waiting >= baseline - 10, f"{waiting} hits accepted in {window} cycles while the deletion waits, "
+                                        f"{baseline} without it")
+    await check_deleted_way_unused(env, slice_index, set_index, [way], count=8)
+    await env.finish(sweep=False)
+
+
+@cocotb.test()
+async def deletion_waits_for_comp_ack(dut):
+    """The deleted way's line is held by a ReadUnique whose CompAck the ring holds 2500 cycles."""
+    await deletion_of_held_way(dut, 704, "delete_held_comp_ack", writeback=False)
+
+
+@cocotb.test()
+async def deletion_waits_for_pulled_data(dut):
+    """The deleted way's line is held by a WriteBack whose pulled data the ring holds 2500 cycles."""
+    await deletion_of_held_way(dut, 705, "delete_held_pull", writeback=True)

@@ -129,7 +129,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full-build timing was measured before the fixes of the error queue, the suspect table (up to three reports a cycle), the I/O response unit and uncorrectable held entries were merged, and `make synth` was not run on this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
-- A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it), but no test reaches a deletion lookup whose way another tracker holds.
+- A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it). `top_delete_held_way` deletes the way of a line that a ReadUnique waiting for its CompAck or a WriteBack waiting for its pulled data holds, and measures the same for hits to other sets. The ports do not show whether such a deletion looked the way up before it slept, because a deletion's lookup reports no EvCommit.
 - `top_full_maint_queue` fails (a listed known issue). Twelve uncorrectable tag entries of slice 0 are reported while the maintenance tracker runs a deletion that waits for a held snoop. Once the snoop is released, only the entries in sets 704 to 707 are deleted, and the other eight get no EvDeleted within 5,000 cycles. Their deletion requests appear to be dropped while the maintenance queue is full, and no later report queues them again once no operation reads the sets.
 - `top_ecc_many_sets` fails (a listed known issue). Six uncorrectable tag entries in six sets of slice 0 are read at once. The entries in sets 640 to 644 are deleted, each with one EvDeleted, but the entry in set 645 gets no EvDeleted within 3,500 cycles, although it is reported as `ErrTagFatal` twice. Its deletion request is lost, and no later report queues it again once no operation reads the set. The cause was not traced into the maintenance unit.
 - `top_delete_fill_fatal` fails (a listed known issue). A deletion of way 3 of set 680 waits for a miss whose fill finds way 0 of the set uncorrectable, after four suspect-table deletions have filled the maintenance queue and six entries of sets 688 to 693 have turned uncorrectable. Nothing hangs: the miss completes, and way 3 and the four suspect entries are deleted once each. The seven uncorrectable entries get no EvDeleted within 4,000 cycles of the end of the hold, so their deletion requests are lost, as in `top_full_maint_queue`.
