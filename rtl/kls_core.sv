@@ -29,6 +29,7 @@ module kls_core #(
     input  logic                               init_valid_i,
     input  logic [kls_pkg::set_width(Cfg)-1:0] init_set_i,
     output logic                               init_ready_o,
+    input  logic                               init_done_i,
 
     // Maintenance commands
     input  logic                       maint_cmd_valid_i,
@@ -436,6 +437,7 @@ module kls_core #(
       .init_valid_i      (init_valid_i),
       .init_set_i        (init_set_i),
       .init_ready_o      (init_ready_o),
+      .init_done_i       (init_done_i),
       .maint_valid_i     (maint_pass_valid),
       .maint_pass_i      (maint_pass),
       .maint_ready_o     (maint_pass_ready),

@@ -5,6 +5,13 @@ module kls_dir_decide #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
     parameter type entry_t = logic
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass in S3 and the end of the initialization sweep
+    input logic valid_i,
+    input logic init_done_i,
+
     input kls_pkg::pass_e                                  pass_i,
     input kls_pkg::req_op_e                                op_i,
     input logic             [kls_pkg::core_width(Cfg)-1:0] core_i,
@@ -406,37 +413,48 @@ module kls_dir_decide #(
   end
 
 `ifndef SYNTHESIS
-  // Check the decision for any settled inputs
-  // The inputs are not reset, so only rules that hold for every input are checked here.
-  logic inputs_settled;
-  logic flags_settled;
-  assign inputs_settled = !$isunknown({op_i, hit_i, entry.valid, requester, snoop_targets_o});
-  assign flags_settled = !$isunknown(
-      {snoop_o, snoop_op_o, data_rsp_o, comp_rsp_o, pool_write_o, pool_free_o, alloc_o}
-  ) && !$isunknown(
-      {drop_o, io_stash_o, io_redo_o, io_send_o}
-  );
+  // Check only settled passes
+  // The tag rows are not reset, so their contents mean nothing before the sweep has written them.
+  logic checked;
+  logic line_pass;
+  assign checked   = valid_i && init_done_i;
+  assign line_pass = checked && (pass_i == kls_pkg::PassLookup || pass_i == kls_pkg::PassComplete);
 
-  always_comb begin
-    if (inputs_settled && flags_settled) begin
-      assert final (!(data_rsp_o && comp_rsp_o))
-      else $error("kls_dir_decide: data and dataless response in one pass");
-      assert final (!(snoop_o && (data_rsp_o || comp_rsp_o)))
-      else $error("kls_dir_decide: snoop and response in one pass");
-      assert final (!snoop_o || snoop_targets_o != '0 || !entry.valid)
-      else $error("kls_dir_decide: snoop of a valid line without a target");
-      assert final (!snoop_o || snoop_op_o == kls_pkg::SnpStashHint || (snoop_targets_o & requester) == '0)
-      else $error("kls_dir_decide: requester snooped for its own request");
-      assert final (!(pool_write_o && pool_free_o))
-      else $error("kls_dir_decide: pool entry written and freed together");
-      assert final (!alloc_o || !hit_i)
-      else $error("kls_dir_decide: allocation on a hit");
-      assert final (!(drop_o || io_stash_o || io_redo_o) || op_i == kls_pkg::ReqIoWrite)
-      else $error("kls_dir_decide: stash outcome of a request other than an I/O write");
-      assert final (!io_send_o || op_i == kls_pkg::ReqIoRead)
-      else $error("kls_dir_decide: I/O line sent for a request other than an I/O read");
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> $onehot0(victim_select_i))
+  else $error("kls_dir_decide: victim ways %b", victim_select_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_pass && hit_i |-> entry.valid)
+  else $error("kls_dir_decide: hit on an invalid entry");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> !(data_rsp_o && comp_rsp_o))
+  else $error("kls_dir_decide: data and dataless response in one pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked |-> !(snoop_o && (data_rsp_o || comp_rsp_o)))
+  else $error("kls_dir_decide: snoop and response in one pass");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && snoop_o && entry.valid |-> snoop_targets_o != '0)
+  else $error("kls_dir_decide: snoop of a valid line without a target");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && snoop_o && snoop_op_o != kls_pkg::SnpStashHint |->
+      (snoop_targets_o & requester) == '0)
+  else $error("kls_dir_decide: requester snooped for its own request");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> !(pool_write_o && pool_free_o))
+  else $error("kls_dir_decide: pool entry written and freed together");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked && alloc_o |-> !hit_i)
+  else $error("kls_dir_decide: allocation on a hit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && (drop_o || io_stash_o || io_redo_o) |-> op_i == kls_pkg::ReqIoWrite)
+  else $error("kls_dir_decide: stash outcome of a request other than an I/O write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && io_send_o |-> op_i == kls_pkg::ReqIoRead)
+  else $error("kls_dir_decide: I/O line sent for a request other than an I/O read");
 `endif
 
 endmodule

@@ -378,6 +378,7 @@ module kls_slice #(
       .init_valid_i       (init_valid),
       .init_set_i         (init_set),
       .init_ready_o       (init_ready),
+      .init_done_i        (init_done),
       .maint_cmd_valid_i  (maint_run_valid),
       .maint_cmd_i        (maint_run_cmd),
       .maint_cmd_ready_o  (maint_run_ready),

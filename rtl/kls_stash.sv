@@ -6,6 +6,13 @@ module kls_stash #(
     parameter type part_cfg_t = logic,
     localparam int unsigned PartWidth = kls_pkg::part_width(Cfg)
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass in S2 and the end of the initialization sweep
+    input logic valid_i,
+    input logic init_done_i,
+
     input part_cfg_t part_cfg_i[Cfg.partitions],
 
     // Partitions of the I/O write
@@ -55,22 +62,28 @@ module kls_stash #(
   assign place_ways_o = target_lines & target_mask;
 
 `ifndef SYNTHESIS
-  // Check the decision for any settled inputs
-  logic settled;
-  assign settled = !$isunknown(
-      {target_quota, target_mask, line_valid_i, stashed_others, hits_i, room_o, place_ways_o}
-  );
+  // Check only settled passes
+  // The tag rows are not reset, so their contents mean nothing before the sweep has written them.
+  logic checked;
+  assign checked = valid_i && init_done_i;
 
-  always_comb begin
-    if (settled) begin
-      assert final (!room_o || $countones(stashed_others) < int'(target_quota))
-      else $error("kls_stash: room given to a set at its stash quota");
-      assert final ((stashed_others & hits_i) == '0)
-      else $error("kls_stash: the line itself counted against the quota");
-      assert final ((place_ways_o & ~(line_valid_i & target_mask)) == '0)
-      else $error("kls_stash: in-place way outside the target's valid lines and mask");
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> $onehot0(hits_i))
+  else $error("kls_stash: line hits ways %b", hits_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> (hits_i & ~line_valid_i) == '0)
+  else $error("kls_stash: hit ways %b include an invalid line", hits_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked && room_o |-> $countones(
+      stashed_others
+  ) < int'(target_quota))
+  else $error("kls_stash: room given to a set at its stash quota");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> (stashed_others & hits_i) == '0)
+  else $error("kls_stash: the line itself counted against the quota");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked |-> (place_ways_o & ~(line_valid_i & target_mask)) == '0)
+  else $error("kls_stash: in-place way outside the target's valid lines and mask");
 `endif
 
 endmodule

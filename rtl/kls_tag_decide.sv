@@ -11,6 +11,7 @@ module kls_tag_decide #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic init_done_i,
 
     // Configuration
     input part_cfg_t part_cfg_i[Cfg.partitions],
@@ -301,6 +302,10 @@ module kls_tag_decide #(
       .Cfg    (Cfg),
       .entry_t(tag_entry_t)
   ) u_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (s3_q.valid && !s3_q.init),
+      .init_done_i        (init_done_i),
       .pass_i             (s3_q.op.pass),
       .op_i               (s3_q.op.op),
       .core_i             (s3_q.op.core),
@@ -391,6 +396,10 @@ module kls_tag_decide #(
   kls_tag_hazard #(
       .Cfg(Cfg)
   ) u_hazard (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s3_q.valid && !s3_q.init),
+      .init_done_i(init_done_i),
       .lookup_i(lookup),
       .hit_i(hit),
       .fill_i(fill),

@@ -4,6 +4,13 @@
 module kls_tag_hazard #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall
 ) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Pass in S3 and the end of the initialization sweep
+    input logic valid_i,
+    input logic init_done_i,
+
     input logic                                     lookup_i,
     input logic                                     hit_i,
     input logic                                     fill_i,
@@ -114,32 +121,54 @@ module kls_tag_hazard #(
   end
 
 `ifndef SYNTHESIS
-  // Check the decision for any settled inputs
-  // The inputs are not reset, so only rules that hold for every input are checked here.
+  // Check only settled passes
+  // The tag rows are not reset, so their contents mean nothing before the sweep has written them.
+  logic checked;
   logic ahead_match;
+  assign checked = valid_i && init_done_i;
   assign ahead_match = ahead_victim_i && ahead_victim_addr_i == line_i;
 
-  logic settled;
-  assign settled = !$isunknown(
-      {lookup_i, hit_i, fill_i, victim_match_i, later_victim_i, ahead_match, pending_i}
-  );
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> $onehot0(victim_match_i))
+  else $error("kls_tag_hazard: line %h is the victim of trackers %b", line_i, victim_match_i);
 
-  always_comb begin
-    if (settled) begin
-      assert final ((outcome_o == kls_core_pkg::OutSleep) == (sleep_o != kls_core_pkg::SlpNone))
-      else $error("kls_tag_hazard: sleep reason %0d with outcome %0d", sleep_o, outcome_o);
-      assert final (!(hit_i && sleep_o == kls_core_pkg::SlpPending))
-      else $error("kls_tag_hazard: a hit sleeps on a pending write");
-      assert final (outcome_o != kls_core_pkg::OutRetry || lookup_i)
-      else $error("kls_tag_hazard: retry of a pass that is no lookup");
-      assert final (!fill_i || (sleep_o != kls_core_pkg::SlpData && sleep_o != kls_core_pkg::SlpRsp))
-      else $error("kls_tag_hazard: a fill sleeps for a response slot");
-      assert final (pending_i == '0 || pending_i[pending_idx_o])
-      else $error("kls_tag_hazard: pending write %0d picked without a match", pending_idx_o);
-      assert final (later_victim_i || ahead_match || victim_match_i == '0 || victim_match_i[owner_o])
-      else $error("kls_tag_hazard: tracker %0d picked without a victim match", owner_o);
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && later_victim_i && victim_match_i != '0 |-> victim_match_i[later_owner_i])
+  else $error("kls_tag_hazard: line %h is the victim of two trackers", line_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && ahead_match && victim_match_i != '0 |-> victim_match_i[ahead_tracker_i])
+  else $error("kls_tag_hazard: line %h is the victim of two trackers", line_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> $onehot0(pending_i))
+  else $error("kls_tag_hazard: line %h has pending writes %b", line_i, pending_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) checked |-> !(lookup_i && fill_i))
+  else $error("kls_tag_hazard: pass is both a lookup and a fill");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked |-> (outcome_o == kls_core_pkg::OutSleep) == (sleep_o != kls_core_pkg::SlpNone))
+  else $error("kls_tag_hazard: sleep reason %0d with outcome %0d", sleep_o, outcome_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && hit_i |-> sleep_o != kls_core_pkg::SlpPending)
+  else $error("kls_tag_hazard: a hit sleeps on a pending write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && outcome_o == kls_core_pkg::OutRetry |-> lookup_i)
+  else $error("kls_tag_hazard: retry of a pass that is no lookup");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && fill_i |-> sleep_o != kls_core_pkg::SlpData && sleep_o != kls_core_pkg::SlpRsp)
+  else $error("kls_tag_hazard: a fill sleeps for a response slot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && pending_i != '0 |-> pending_i[pending_idx_o])
+  else $error("kls_tag_hazard: pending write %0d picked without a match", pending_idx_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      checked && !later_victim_i && !ahead_match && victim_match_i != '0 |->
+      victim_match_i[owner_o])
+  else $error("kls_tag_hazard: tracker %0d picked without a victim match", owner_o);
 `endif
 
 endmodule

@@ -22,6 +22,7 @@ module kls_tag_pipe #(
     input  logic                               init_valid_i,
     input  logic [kls_pkg::set_width(Cfg)-1:0] init_set_i,
     output logic                               init_ready_o,
+    input  logic                               init_done_i,
 
     // Map passes of maintenance commands, and their view of the entry at S4
     input  logic                       maint_valid_i,
@@ -490,6 +491,10 @@ module kls_tag_pipe #(
       .Cfg       (Cfg),
       .part_cfg_t(part_cfg_t)
   ) u_stash (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (s2_q.valid && !s2_q.init),
+      .init_done_i  (init_done_i),
       .part_cfg_i   (part_cfg_i),
       .source_part_i(s2_q.op.part),
       .target_part_i(s2_q.alloc_part),
@@ -653,6 +658,7 @@ module kls_tag_pipe #(
   ) u_decide (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .init_done_i     (init_done_i),
       .part_cfg_i      (part_cfg_i),
       .occupancy_o     (occupancy_o),
       .s3_i            (s3_q),

@@ -90,6 +90,10 @@ module kls_formal_dir_decide #(
       .Cfg    (Cfg),
       .entry_t(tag_entry_t)
   ) u_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (1'b1),
+      .init_done_i        (1'b1),
       .pass_i             (pass),
       .op_i               (op),
       .core_i             (core),

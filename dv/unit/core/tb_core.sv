@@ -228,6 +228,7 @@ module tb_core;
       .init_valid_i       (init_valid),
       .init_set_i         (init_set),
       .init_ready_o       (init_ready),
+      .init_done_i        (rst_n && !init_active),
       .maint_cmd_valid_i  (1'b0),
       .maint_cmd_i        ('0),
       .maint_cmd_ready_o  (maint_cmd_ready),

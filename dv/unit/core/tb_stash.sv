@@ -29,6 +29,10 @@ module tb_stash;
       .Cfg       (Cfg),
       .part_cfg_t(part_cfg_t)
   ) u_dut (
+      .clk_i        (1'b0),
+      .rst_ni       (1'b0),
+      .valid_i      (1'b0),
+      .init_done_i  (1'b0),
       .part_cfg_i   (part_cfg),
       .source_part_i(source_part),
       .target_part_i(target_part),
