@@ -30,6 +30,7 @@
     part_t target_part; \
     txn_t txn; \
     kls_pkg::maint_op_e maint_op; \
+    logic background_evict; \
     way_t way; \
     logic hit; \
     logic ack_data; \

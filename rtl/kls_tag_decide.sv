@@ -554,15 +554,15 @@ module kls_tag_decide #(
 
     way_bit = way_mask_t'(1) << entry_way;
 
-    // A background eviction, marked in the transaction id, ends in an invalidating EvCommit
+    // A background eviction ends in an invalidating EvCommit
     // Report alloc only for a core miss, because a stash fill is counted as a stash
     if (commit && delete_fill) begin
       s4_d.row.tags[entry_way]  = '0;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
-      s4_d.event_deleted = !s3_q.op.txn[0];
-      s4_d.event_written = s3_q.op.txn[0];
+      s4_d.event_deleted = !s3_q.op.background_evict;
+      s4_d.event_written = s3_q.op.background_evict;
       s4_d.event_way = entry_way;
       s4_d.event_old_tag = entry.tag;
     end else if (commit && fill) begin

@@ -267,6 +267,17 @@ module kls_tracker #(
   assign retire_valid_o = retire_valid;
   assign retire_trk_o = retire_trk;
 
+  // Keep the mark of a background eviction on the maintenance tracker
+  logic maint_evict_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      maint_evict_q <= 1'b0;
+    end else if (maint_admit) begin
+      maint_evict_q <= maint_admit_evict_i;
+    end
+  end
+
   // Link a new request behind the youngest tracker on its line
   logic       link_q;
   trk_t       link_trk_q;
@@ -318,6 +329,7 @@ module kls_tracker #(
           target_part: trk_q[index].target_part,
           txn: trk_q[index].txn,
           maint_op: kls_pkg::MaintDelete,
+          background_evict: index == MaintTracker && maint_evict_q,
           way: trk_q[index].way,
           hit: trk_q[index].hit,
           ack_data: trk_q[index].ack_data,
@@ -849,7 +861,6 @@ module kls_tracker #(
           entry.op    = kls_pkg::ReqDelete;
           entry.addr  = maint_admit_addr_i;
           entry.part  = maint_admit_part_i;
-          entry.txn   = txn_t'(maint_admit_evict_i);
           entry.way   = maint_admit_way_i;
         end
       end
