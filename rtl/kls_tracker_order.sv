@@ -45,7 +45,6 @@ module kls_tracker_order #(
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Trackers = Cfg.trackers;
-  localparam int unsigned TrackerWidth = kls_pkg::tracker_width(Cfg);
 
   typedef logic [Trackers-1:0][Trackers-1:0] age_t;
 
@@ -65,17 +64,6 @@ module kls_tracker_order #(
       picked[index] = candidates[index] && !younger;
     end
     return picked;
-  endfunction
-
-  function automatic logic [TrackerWidth:0] first_set(trk_vec_t vector);
-    logic [TrackerWidth:0] result;
-    result = '0;
-    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
-      if (vector[index]) begin
-        result = {1'b1, trk_t'(index)};
-      end
-    end
-    return result;
   endfunction
 
   // Start from the index order, so that every tracker, admitted or not, has a place in it
@@ -108,10 +96,12 @@ module kls_tracker_order #(
 
   // Offer a free tracker to the ingress
   // The last tracker is kept for maintenance operations.
-  logic                      free_valid_q;
-  trk_t                      free_tracker_q;
-  trk_vec_t                  free_candidates;
-  logic     [TrackerWidth:0] free_pick;
+  logic     free_valid_q;
+  trk_t     free_tracker_q;
+  trk_vec_t free_candidates;
+  logic     free_found;
+  trk_t     free_index;
+  trk_vec_t free_onehot;
 
   always_comb begin
     free_candidates = ~active_i;
@@ -121,30 +111,46 @@ module kls_tracker_order #(
     free_candidates[Trackers-1] = 1'b0;
   end
 
-  assign free_pick = first_set(free_candidates);
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_free_pick (
+      .vector_i(free_candidates),
+      .found_o (free_found),
+      .onehot_o(free_onehot),
+      .index_o (free_index)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q   <= 1'b0;
       free_tracker_q <= '0;
     end else begin
-      free_valid_q   <= free_pick[TrackerWidth];
-      free_tracker_q <= free_pick[TrackerWidth-1:0];
+      free_valid_q   <= free_found;
+      free_tracker_q <= free_index;
     end
   end
 
-  assign free_valid_o   = free_valid_q;
+  logic unused_free_onehot;
+  assign unused_free_onehot = ^free_onehot;
+
+  assign free_valid_o = free_valid_q;
   assign free_tracker_o = free_tracker_q;
 
   // Retire one tracker a cycle
-  logic  [TrackerWidth:0] retire_pick;
-  logic                   retire_q;
-  trk_t                   retire_trk_q;
-  part_t                  retire_part_q;
+  logic  retire_found;
+  trk_t  retire_index;
+  logic  retire_q;
+  trk_t  retire_trk_q;
+  part_t retire_part_q;
 
-  assign retire_pick = first_set(retire_ready_i);
-  assign retire_mask_o = retire_pick[TrackerWidth] ?
-      (trk_vec_t'(1) << retire_pick[TrackerWidth-1:0]) : '0;
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_retire_pick (
+      .vector_i(retire_ready_i),
+      .found_o (retire_found),
+      .onehot_o(retire_mask_o),
+      .index_o (retire_index)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,9 +158,9 @@ module kls_tracker_order #(
       retire_trk_q  <= '0;
       retire_part_q <= '0;
     end else begin
-      retire_q      <= retire_pick[TrackerWidth];
-      retire_trk_q  <= retire_pick[TrackerWidth-1:0];
-      retire_part_q <= parts_i[retire_pick[TrackerWidth-1:0]];
+      retire_q      <= retire_found;
+      retire_trk_q  <= retire_index;
+      retire_part_q <= parts_i[retire_index];
     end
   end
 

@@ -35,35 +35,35 @@ module kls_tracker_wb #(
 
   localparam int unsigned Trackers = Cfg.trackers;
 
-  function automatic logic [TrackerWidth:0] first_set(trk_vec_t vector);
-    logic [TrackerWidth:0] result;
-    result = '0;
-    for (int index = int'(Trackers) - 1; index >= 0; index--) begin
-      if (vector[index]) begin
-        result = {1'b1, trk_t'(index)};
-      end
-    end
-    return result;
-  endfunction
-
   // Commit writeback entries and copy CompAckData lines
-  logic                     commit_valid_q;
-  wb_idx_t                  commit_idx_q;
-  logic                     commit_write_q;
-  logic    [TrackerWidth:0] commit_pick;
-  trk_t                     commit_trk;
-  logic                     copy_valid_q;
-  wb_idx_t                  copy_idx_q;
-  trk_t                     copy_trk_q;
-  logic    [TrackerWidth:0] copy_pick;
-  trk_t                     copy_trk;
+  logic    commit_valid_q;
+  wb_idx_t commit_idx_q;
+  logic    commit_write_q;
+  logic    commit_found;
+  trk_t    commit_trk;
+  logic    copy_valid_q;
+  wb_idx_t copy_idx_q;
+  trk_t    copy_trk_q;
+  logic    copy_found;
+  trk_t    copy_trk;
 
-  assign commit_pick = first_set(commit_ready_i);
-  assign commit_trk = commit_pick[TrackerWidth-1:0];
-  assign commit_mask_o = commit_pick[TrackerWidth] ? (trk_vec_t'(1) << commit_trk) : '0;
-  assign copy_pick = first_set(copy_ready_i);
-  assign copy_trk = copy_pick[TrackerWidth-1:0];
-  assign copy_mask_o = copy_pick[TrackerWidth] ? (trk_vec_t'(1) << copy_trk) : '0;
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_commit_pick (
+      .vector_i(commit_ready_i),
+      .found_o (commit_found),
+      .onehot_o(commit_mask_o),
+      .index_o (commit_trk)
+  );
+
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_copy_pick (
+      .vector_i(copy_ready_i),
+      .found_o (copy_found),
+      .onehot_o(copy_mask_o),
+      .index_o (copy_trk)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,7 +74,7 @@ module kls_tracker_wb #(
       copy_idx_q     <= '0;
       copy_trk_q     <= '0;
     end else begin
-      commit_valid_q <= commit_pick[TrackerWidth];
+      commit_valid_q <= commit_found;
       if (victim_wb_i[commit_trk]) begin
         commit_idx_q   <= victim_wb_idx_i[commit_trk];
         commit_write_q <= victim_write_i[commit_trk];
@@ -82,7 +82,7 @@ module kls_tracker_wb #(
         commit_idx_q   <= other_wb_idx_i[commit_trk];
         commit_write_q <= other_write_i[commit_trk];
       end
-      copy_valid_q <= copy_pick[TrackerWidth];
+      copy_valid_q <= copy_found;
       copy_idx_q   <= other_wb_idx_i[copy_trk];
       copy_trk_q   <= copy_trk;
     end
