@@ -35,6 +35,7 @@ rtl/kls_rsp_out.sv
 rtl/kls_delete.sv
 rtl/kls_suspect.sv
 rtl/kls_regs_events.sv
+rtl/kls_regs_slice.sv
 rtl/kls_regs.sv
 rtl/kls_err_queue.sv
 rtl/kls_slice.sv

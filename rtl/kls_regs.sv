@@ -472,16 +472,12 @@ module kls_regs #(
 
   // Per-slice logs, counters and responses
   for (genvar slice = 0; slice < Slices; slice++) begin : gen_slice
-    logic       slice_write;
-    logic       clear_log;
-    logic       hits_write;
-    logic       misses_write;
-    logic       stashes_write;
-    logic       stash_memory_write;
-    rsp_count_t outstanding_q;
-    logic       rsp_push_ready;
-    logic       rsp_full;
-    logic       rsp_empty;
+    logic slice_write;
+    logic clear_log;
+    logic hits_write;
+    logic misses_write;
+    logic stashes_write;
+    logic stash_memory_write;
 
     // Decode the writes to this slice
     assign slice_write = write && decode_q.slice == slice_t'(slice);
@@ -490,16 +486,20 @@ module kls_regs #(
     assign misses_write = slice_write && decode_q.kind == RegMisses;
     assign stashes_write = slice_write && decode_q.kind == RegStashes;
     assign stash_memory_write = slice_write && decode_q.kind == RegStashMemory;
+    assign rsp_pop[slice] = write && decode_q.kind == RegSliceMaintStatus &&
+        decode_q.slice == slice_t'(slice) && clear_bits[0] && rsp_valid[slice];
 
-    kls_regs_events #(
+    kls_regs_slice #(
         .Cfg          (Cfg),
         .event_t      (event_t),
-        .ErrCountWidth(ErrCountWidth)
-    ) u_events (
+        .ErrCountWidth(ErrCountWidth),
+        .RspDepth     (RspDepth)
+    ) u_slice (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
         .event_valid_i       (event_valid_i[slice]),
         .event_i             (event_i[slice]),
+        .error_dropped_i     (error_dropped_i[slice]),
         .clear_log_i         (clear_log),
         .hits_write_i        (hits_write),
         .misses_write_i      (misses_write),
@@ -513,83 +513,20 @@ module kls_regs #(
         .err_set_o           (err_set[slice]),
         .err_way_o           (err_way[slice]),
         .err_count_o         (err_count[slice]),
+        .err_dropped_o       (err_dropped[slice]),
         .hits_o              (hits[slice]),
         .misses_o            (misses[slice]),
         .stashes_o           (stashes[slice]),
-        .stash_memory_o      (stash_memory[slice])
+        .stash_memory_o      (stash_memory[slice]),
+        .cmd_taken_i         (maint_pending_q[slice] && maint_ready_i[slice]),
+        .rsp_valid_i         (maint_rsp_valid_i[slice]),
+        .rsp_data_i          (maint_rsp_data_i[slice]),
+        .rsp_pop_i           (rsp_pop[slice]),
+        .rsp_valid_o         (rsp_valid[slice]),
+        .rsp_data_o          (rsp_data[slice]),
+        .rsp_count_o         (rsp_count[slice]),
+        .outstanding_o       (maint_outstanding[slice])
     );
-
-    // Count the error reports that the slice dropped
-    // The count is cleared with the log, and the drops of the clearing cycle count after it.
-    logic [DropWidth-1:0] dropped_q;
-    logic [ErrCountWidth:0] dropped_sum;
-    logic [ErrCountWidth-1:0] dropped_count_q;
-
-    assign dropped_sum = {1'b0, dropped_count_q} + (ErrCountWidth + 1)'(dropped_q);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        dropped_q <= '0;
-        dropped_count_q <= '0;
-      end else begin
-        dropped_q <= error_dropped_i[slice];
-        if (clear_log) begin
-          dropped_count_q <= ErrCountWidth'(dropped_q);
-        end else if (dropped_sum[ErrCountWidth]) begin
-          dropped_count_q <= '1;
-        end else begin
-          dropped_count_q <= dropped_sum[ErrCountWidth-1:0];
-        end
-      end
-    end
-
-    assign err_dropped[slice] = dropped_count_q;
-
-    // Queue maintenance responses
-    assign rsp_pop[slice] = write && decode_q.kind == RegSliceMaintStatus &&
-        decode_q.slice == slice_t'(slice) && clear_bits[0] && rsp_valid[slice];
-
-    kls_fifo #(
-        .T    (logic [63:0]),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(maint_rsp_valid_i[slice]),
-        .push_ready_o(rsp_push_ready),
-        .push_data_i (maint_rsp_data_i[slice]),
-        .pop_valid_o (rsp_valid[slice]),
-        .pop_ready_i (rsp_pop[slice]),
-        .pop_data_o  (rsp_data[slice]),
-        .full_o      (rsp_full),
-        .empty_o     (rsp_empty),
-        .count_o     (rsp_count[slice])
-    );
-
-    // Count commands that the slice holds
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        outstanding_q <= '0;
-      end else begin
-        outstanding_q <= outstanding_q + rsp_count_t'(maint_pending_q[slice] && maint_ready_i[slice]) -
-            rsp_count_t'(maint_rsp_valid_i[slice]);
-      end
-    end
-
-    assign maint_outstanding[slice] = outstanding_q;
-
-`ifndef SYNTHESIS
-    assert property (@(posedge clk_i) disable iff (!rst_ni) maint_rsp_valid_i[slice] |-> rsp_push_ready)
-    else $error("kls_regs: maintenance response of slice %0d lost", slice);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     maint_rsp_valid_i[slice] |-> outstanding_q != '0)
-    else $error("kls_regs: maintenance response of slice %0d with no command", slice);
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     32'(outstanding_q) + 32'(rsp_count[slice]) <= RspDepth)
-    else $error("kls_regs: slice %0d holds more commands than responses fit", slice);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_full |-> !rsp_empty)
-    else $error("kls_regs: response queue of slice %0d both full and empty", slice);
-`endif
   end
 
   // Raise and clear interrupt causes, new causes first

@@ -30,7 +30,7 @@ UNITS = {
     "stash": ["rtl/kls_stash.sv", "rtl/kls_io_rsp.sv", "rtl/kls_io_wdata.sv"],
     "delete": ["rtl/kls_delete.sv"],
     "maint": ["rtl/kls_maint.sv", "rtl/kls_suspect.sv"],
-    "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv"],
+    "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv", "rtl/kls_regs_slice.sv"],
     "lib": ["rtl/lib/*.sv"],
 }
 

@@ -143,7 +143,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree: with it, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles.
-- Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
+- Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
 - The `pnr` target is not written yet, so the layout is not measured.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
