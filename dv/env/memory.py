@@ -110,6 +110,7 @@ class SliceMemory:
         self.read_beats = 0
         self.read_lines = 0
         self.write_lines = 0
+        self.write_addresses = 0
         self.ar_cycles = {}
         self.first_beat = {}
         self.latencies = []
@@ -151,6 +152,14 @@ class SliceMemory:
             self.channels()[channel].pause = held
         self.env.log.info("slice %d memory: %s %s at cycle %d", self.slice, channel.upper(),
                           "held" if held else "released", self.now())
+
+    def take_addresses_ahead(self, count):
+        """Let AW take up to count write addresses ahead of their W data.
+
+        AxiRam takes two, so a held W channel soon holds AW as well.
+        """
+        self.write_if.aw_channel.queue_occupancy_limit = count
+        self.env.log.info("slice %d memory: takes up to %d write addresses ahead of their data", self.slice, count)
 
     def inject_read_error(self, line, beats):
         self.read_errors[line] = set(beats)

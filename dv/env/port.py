@@ -342,6 +342,8 @@ class SlicePort:
                 self.env.progress()
                 if channel == "ar":
                     self.env.memories[self.index].on_ar_handshake(fields["id"])
+                elif channel == "aw":
+                    self.env.memories[self.index].write_addresses += 1
                 if channel != "w":
                     self.env.trace(self.index, "axi_" + channel, str({k: v for k, v in fields.items()}))
                 model.call("axi_" + channel, self.index, fields)
