@@ -9,7 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from env import Env, CoreOp, Err, EventKind, line_in  # noqa: E402
+from env import CORES, PARTITIONS, Env, CoreOp, Err, EventKind, line_in  # noqa: E402
+from env.build import INGRESS_ENTRIES  # noqa: E402
 from env.inject import flip_tag  # noqa: E402
 from env.streams import Stream  # noqa: E402
 from kls_model.maintenance import OP_DELETE  # noqa: E402
@@ -22,6 +23,9 @@ RU = CoreOp.READ_UNIQUE
 WB = CoreOp.WRITE_BACK
 
 HOLD_CYCLES = 1500
+
+# Writeback buffer entries of a slice in the small build
+WB_ENTRIES = 16
 
 
 async def make_dirty(env, lines):
@@ -92,6 +96,93 @@ async def writebacks_with_responses_held(dut):
 
     await env.wait(writebacks, limit=40000)
     env.check(low[0] > 0 and low[1] > 0, f"request ready never fell for both partitions: {low[:2]}")
+    await env.drain()
+    await env.finish(sweep=False)
+
+
+@cocotb.test()
+async def write_addresses_ahead_of_held_data(dut):
+    """Misses evict dirty victims while W is held and the memory takes write addresses ahead of data."""
+    env = Env(dut, seed=304, name="w_held_ahead")
+    env.directed()
+    await env.bring_up(env.regs.open_configuration)
+    sets = range(0, 1024, 128)
+    await make_dirty(env, [line_in(0, set_index, number) for set_index in sets for number in range(8)])
+    for port in env.ports:
+        port.prefer_ready = 1.0
+    memory = env.memories[0]
+    memory.take_addresses_ahead(4 * WB_ENTRIES)
+    fresh = (line_in(0, sets[number % len(sets)], 8 + number // len(sets)) for number in range(100000))
+    stream = Stream(env, cores=range(8), outstanding=8, fresh=fresh)
+
+    # Hold W under the stream
+    writes = memory.write_lines
+    addresses = memory.write_addresses
+    memory.hold("w")
+    stream.start()
+    await env.cycles(HOLD_CYCLES)
+    stream.stop()
+    ahead = memory.write_addresses - addresses
+    env.log.info("W held for %d cycles: %d write addresses taken, %d lines written", HOLD_CYCLES, ahead,
+                 memory.write_lines - writes)
+    env.check(memory.write_lines == writes, "a line was written while W was held")
+    env.check(ahead >= WB_ENTRIES, f"only {ahead} write addresses were sent while W was held, "
+                                   f"fewer than the {WB_ENTRIES} writeback entries")
+
+    # Release W and write every victim
+    memory.hold("w", False)
+    await env.drain(limit=40000)
+    env.log.info("%d lines written after the release", memory.write_lines - writes)
+    env.check(memory.write_lines - writes >= ahead, "not every write address taken during the hold got its data")
+    await env.finish(sweep=False)
+
+
+@cocotb.test()
+async def evicts_with_responses_held(dut):
+    """Every partition floods Evicts into a held response channel with the ingress entries all reserved."""
+    reserve = INGRESS_ENTRIES // PARTITIONS
+
+    # Reserve every ingress entry, an equal share per partition
+    # With the 56 shared entries of the reset values the buffer cannot fill, because a partition
+    # takes a shared entry only while it holds fewer than remain free.
+    async def configure():
+        await env.regs.open_configuration()
+        for part in range(PARTITIONS):
+            await env.regs.set_partition(part, reserved_entries=reserve)
+
+    env = Env(dut, seed=305, name="evicts_held")
+    env.directed()
+    env.core_part = [core * PARTITIONS // CORES for core in range(CORES)]
+    await env.bring_up(configure)
+
+    # Give every core clean lines of slice 0
+    held = {core: [line_in(0, 24 * core + number, 0) for number in range(24)] for core in range(CORES)}
+    env.prefill([line for lines in held.values() for line in lines])
+    for core, lines in held.items():
+        await env.wait([env.request(core, RS, line) for line in lines])
+    env.log.info("every core holds %d clean lines at cycle %d", len(held[0]), env.cycle)
+
+    # Send every Evict into a held response channel, the cores in turn
+    port = env.ports[0]
+    port.prefer_ready = 1.0
+    port.ready_probability["rsp"] = 0.0
+    low_before = list(port.ready_low_cycles)
+    accepted_before = list(port.accepted)
+    evicts = [env.request(core, EV, lines[number], delay=1)
+              for number in range(len(held[0])) for core, lines in held.items()]
+    await env.cycles(HOLD_CYCLES // 2)
+    low = [now - then for now, then in zip(port.ready_low_cycles, low_before)]
+    taken = [now - then for now, then in zip(port.accepted, accepted_before)]
+    env.log.info("during the hold, request ready low per partition %s, requests taken per partition %s", low, taken)
+    env.check(all(count > 0 for count in low), f"request ready never fell for some partition: {low}")
+    env.check(all(count >= reserve for count in taken),
+              f"some partition had fewer than its {reserve} reserved entries taken: {taken}")
+    env.check(not any(evict.done.is_set() for evict in evicts), "an Evict completed while responses were held")
+
+    # Release the channel and complete every Evict
+    port.ready_probability["rsp"] = 1.0
+    await env.wait(evicts, limit=40000)
+    env.log.info("%d Evicts completed by cycle %d", len(evicts), env.cycle)
     await env.drain()
     await env.finish(sweep=False)
 
