@@ -385,9 +385,21 @@ async def reset_with_io_in_flight(dut):
 
     env.cycle_hooks.append(io_traffic)
     await env.cycles(1500)
+
+    # Reset in the cycle after an I/O request is taken
+    # With eight requests open a port can stay quiet for tens of cycles, so a reset at a fixed
+    # cycle may find no I/O transfer close before it.
+    def accepted():
+        return sum(1 for txn in env.io.txns if txn.accepted is not None)
+
+    before = accepted()
+    await env.until(lambda: accepted() > before, 2000, "an I/O request accepted before the reset")
+    taken = max((txn for txn in env.io.txns if txn.accepted is not None), key=lambda txn: txn.accepted)
     in_flight = sum(len(port.open) for port in env.io.ports)
     pulled = sum(1 for port in env.io.ports for txn in port.open.values() if txn.pulled is not None)
-    env.log.info("reset with %d I/O requests open (%d pulled)", in_flight, pulled)
+    oldest = min((txn.accepted for port in env.io.ports for txn in port.open.values()), default=None)
+    env.log.info("reset with %d I/O requests open (%d pulled, oldest accepted at cycle %s), one taken at cycle %d "
+                 "on slice %d", in_flight, pulled, oldest, taken.accepted, taken.slice)
     env.check(in_flight > 0, "no I/O request was in flight at the reset")
     env.cycle_hooks.remove(io_traffic)
     env.traffic = None
