@@ -250,6 +250,15 @@ Full queues and buffers
 Each point is a cycle in which the queue or buffer has no free place.
 The read queue of the memory port has no point, because it has a place for every tracker and the maintenance tracker never reads memory, so at most 47 of its 48 places can be taken.
 
+The ingress buffer fills only when the partition reserves take nearly all of it.
+A partition may take a shared entry only while it holds fewer shared entries than remain free, so k partitions that flood the buffer can take every shared entry only when there are at most 2^k - 1 of them, or 2^(k+1) - 2 when a core and an I/O request of one partition can arrive in the same cycle.
+With the reset values (two reserved entries per partition, 56 shared) four partitions can take at most 53 of the 56 shared entries, or 54 with such pairs, so the buffer never fills.
+``top_full_ingress`` therefore reserves 16 entries for each partition and floods Evicts from all four while the core response channel is held, which also fills the dataless response queue.
+
+The write queue of the memory port fills only when the memory takes write addresses ahead of their data.
+The AXI memory model takes two by default, so a held W channel soon holds AW as well.
+``top_full_w_queue`` lets the memory take up to 64 addresses while W is held.
+
 .. list-table::
    :header-rows: 1
 
@@ -258,7 +267,7 @@ The read queue of the memory port has no point, because it has a place for every
      - Tests
    * - ``full_ingress``
      - the 64-entry request buffer of the ingress
-     - none, known miss
+     - ``top_full_ingress``
    * - ``full_trackers``
      - every tracker taken
      - ``top_counters``, ``top_review2_wb_bound``, ``top_review_stream``
@@ -270,10 +279,10 @@ The read queue of the memory port has no point, because it has a place for every
      - ``top_full_queues``
    * - ``full_mem_write_queue``
      - the write queue of the memory port
-     - none, known miss
+     - ``top_full_w_queue``
    * - ``full_wb_write_queue``
      - the write queue of the writeback buffer
-     - none, known miss
+     - none, unreachable (known miss)
    * - ``full_snoop_queue``
      - the snoop queue of the directory
      - ``top_random_backpressure``
@@ -285,7 +294,7 @@ The read queue of the memory port has no point, because it has a place for every
      - ``top_random_backpressure``
    * - ``full_rsp_queue``
      - the dataless response queue
-     - none, known miss
+     - ``top_full_ingress``
    * - ``full_pull_queue``
      - the pull queue of the response unit
      - ``top_random_backpressure``
@@ -368,6 +377,7 @@ Reset
 
 A reset is in traffic when a request, response or snoop of its kind moved in the 16 cycles before it, or, for memory, when an AXI burst was open.
 The first-cycle points are a request accepted in the first cycle the ports open after such a reset.
+With eight I/O requests open a port can stay quiet for tens of cycles, so ``top_io_reset`` asserts reset in the cycle after an I/O request is accepted rather than at a fixed cycle.
 
 .. list-table::
    :header-rows: 1
@@ -397,16 +407,11 @@ The first-cycle points are a request accepted in the first cycle the ports open 
 Missed cover points
 ~~~~~~~~~~~~~~~~~~~
 
-The points below are still missed.
-Each is listed with its reason in ``dv/cover/known_misses.txt``, which the report reads, so it prints them as known misses and does not fail on them.
+The point below is missed.
+It is listed with its reason in ``dv/cover/known_misses.txt``, which the report reads, so it prints the point as a known miss and does not fail on it.
 Any other missed point still fails ``make coverage``, and so does a known miss that a run hits, until it leaves the list.
 
-* ``full_ingress``: ``writebacks_with_responses_held`` (``top_full_queues``) sends 192 WriteBacks from two partitions while the core response channel is held for 1,500 cycles. Request ready falls for both partitions, but the 64-entry buffer never fills, and the cause was not found.
-* ``full_rsp_queue``: the same test holds the core response channel while the WriteBacks wait for their responses, but the dataless response queue never fills, and the cause was not found.
-* ``full_mem_write_queue``: ``memory_writes_held`` (``top_full_queues``) holds AXI W ready low for 1,500 cycles under a stream of misses with dirty victims, but the write queue of the memory port never fills. Holding B in the same test fills the pending-write table.
-* ``full_wb_write_queue``: the same test holds AXI AW ready low for 1,500 cycles, but the write queue of the writeback buffer never fills.
-* ``reset_in_io_traffic``: ``reset_with_io_in_flight`` (``top_io_reset``) hit it on the tree where the coverage flow was built, before the review fixes and the back-to-back I/O response unit were merged. On the merged tree the test still passes, but it no longer resets the slice with an I/O transfer in the cover point's window, and the cause was not traced.
-* ``io_access_first_cycle_after_reset``: the same test, on the merged tree, no longer sends an I/O request in the first open cycle after a reset in I/O traffic, and the cause was not traced.
+* ``full_wb_write_queue``: the point cannot be reached. The write queue of the writeback buffer has 16 places, as many as the buffer has entries, and holds only committed entries that wait for their write address. Whenever the queue is not empty at the start of a cycle, the write-address candidate register of the memory port either takes its head in that cycle or already holds another committed entry that has left the queue. A sixteenth queued entry would then need 17 entries in use, so at most 15 wait in the queue.
 
 Long tests
 ----------

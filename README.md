@@ -162,6 +162,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
 - The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
 - The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
-- Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
+- One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
+- The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
 - A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). That is over the half-hour aim, and the two-hour limit on a two-core machine is not shown to hold.
 - `make test` runs over the ten-minute aim (1,041 s on eight jobs). The slowest are `top_suspect_window` (503 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
