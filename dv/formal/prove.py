@@ -41,6 +41,8 @@ def proved_text(settings):
         return "proved (pdr, unbounded)"
     if mode == "prove":
         return f"proved (k-induction, k = {depth})"
+    if mode == "cover":
+        return f"reached every cover (within depth {depth})"
     return None
 
 
@@ -91,6 +93,8 @@ def main():
         verdict = f"failed (no answer in {args.timeout} s)"
     elif status == "PASS" and proved_text(settings):
         verdict = proved_text(settings)
+    elif settings["mode"] == "cover" and status == "FAIL":
+        verdict = "failed (a cover was not reached, see its log)"
     elif status == "FAIL" or engine_failed:
         verdict = "failed (counterexample, see the trace in its folder)"
     elif status == "UNKNOWN":

@@ -32,7 +32,7 @@ def main():
         reason = known_issue(args.jobdir, name)
         if not line:
             print(f"formal: {name} failed (no result)")
-        if line.startswith(f"formal: {name} proved"):
+        if line.startswith((f"formal: {name} proved", f"formal: {name} reached")):
             passed.append(name)
             if reason:
                 fixed.append(name)

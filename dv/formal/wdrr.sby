@@ -1,4 +1,3 @@
-# known-issue: with weights 4:2:1:1 a partition that refills its queue after its boost of the round waits past 16 cycles
 [options]
 mode prove
 
@@ -6,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS kls_pkg.sv kls_wdrr.sv kls_formal_wdrr.sv --top kls_formal_wdrr
+read_slang -D SYNTHESIS kls_pkg.sv kls_wdrr.sv kls_formal_wdrr.sv --top kls_formal_wdrr -G Bound=11
 prep -top kls_formal_wdrr
 
 [files]
