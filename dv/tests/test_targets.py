@@ -16,6 +16,7 @@ HIT_LATENCY_TARGET = 14
 READ_BANDWIDTH_TARGET = 0.90
 SHARE_TOLERANCE = 0.03
 IDLE_GRANT_TARGET = 16
+IDLE_CYCLES = 16
 FAIRNESS_CYCLES = 20000
 WEIGHTS = (4, 2, 1, 1)
 
@@ -274,6 +275,10 @@ async def target_idle_partition_grant(dut):
     Streaming misses of partitions 0 to 2 keep the buffer backlogged. A grant is
     not visible at the ports, so the wait is measured as the extra time from
     acceptance to the probe's EvCommit, against the same probe with the slice idle.
+
+    The partition is probed at random gaps, and then in a chain in which each
+    probe follows the one before once its queue has been empty for 16 cycles,
+    so the boost of the probe before may have left the partition in debt.
     """
     env = Env(dut, seed=54, name="target_idle")
     env.directed()
@@ -285,9 +290,10 @@ async def target_idle_partition_grant(dut):
 
     await env.bring_up(configure)
     probes = [line_in(0, set_index, 1) for set_index in range(3, 1024, 64)]
-    env.prefill(probes)
-    await env.wait([env.request(6, RS, line) for line in probes])
-    for line in probes:
+    chain = [line_in(0, set_index, 1) for set_index in range(35, 1024, 64)][:8]
+    env.prefill(probes + chain)
+    await env.wait([env.request(6, RS, line) for line in probes + chain])
+    for line in probes + chain:
         await env.run(6, CoreOp.EVICT, line)
     quiet_ring(env)
 
@@ -299,6 +305,24 @@ async def target_idle_partition_grant(dut):
         env.raise_errors()
         await env.run(7, CoreOp.EVICT, line)
         return commits[0].cycle - txn.accepted
+
+    async def probe_chain(lines):
+        """Send each probe once the queue has been empty for 16 cycles after the one before."""
+        waits = []
+        previous = None
+        for line in lines:
+            if previous is not None and previous + IDLE_CYCLES > env.cycle:
+                await env.cycles(previous + IDLE_CYCLES - env.cycle)
+            txn = env.request(7, RS, line)
+            await env.wait(txn)
+            commits = [event for event in env.commit_log.get(line, []) if event.cycle >= txn.accepted]
+            env.check(commits, f"no EvCommit for the probe of line {line:#x}")
+            env.raise_errors()
+            waits.append(commits[0].cycle - txn.accepted)
+            previous = commits[0].cycle
+        for line in lines:
+            await env.run(7, CoreOp.EVICT, line)
+        return waits
 
     idle = [await probe(line) for line in probes[:4]]
     env.log.info("idle slice: acceptance to EvCommit %s cycles", idle)
@@ -313,6 +337,8 @@ async def target_idle_partition_grant(dut):
     for line in probes[4:12]:
         loaded.append(await probe(line))
         await env.cycles(env.rng.randint(50, 150))
+    env.log.info("probing partition 3 again 16 cycles after each boosted probe's EvCommit")
+    chained = await probe_chain(chain)
     backlog = [(now - then) / (env.cycle - start) for now, then in zip(port.ready_low_cycles, low_before)]
     stream.stop()
     env.log.info("share of cycles with the ready bit low while probing: %s",
@@ -322,5 +348,10 @@ async def target_idle_partition_grant(dut):
     env.log.info("FIGURE idle partition first grant: acceptance to EvCommit %s cycles loaded, %s idle; "
                  "worst extra wait %d cycles, target %d", loaded, idle, extra, IDLE_GRANT_TARGET)
     env.check(extra <= IDLE_GRANT_TARGET, f"idle partition waited {extra} extra cycles, target {IDLE_GRANT_TARGET}")
+    chained_extra = max(chained) - min(idle)
+    env.log.info("FIGURE idle partition first grant right after a boosted grant: acceptance to EvCommit %s "
+                 "cycles; worst extra wait %d cycles, target %d", chained, chained_extra, IDLE_GRANT_TARGET)
+    env.check(chained_extra <= IDLE_GRANT_TARGET,
+              f"partition idle after a boosted grant waited {chained_extra} extra cycles, target {IDLE_GRANT_TARGET}")
     await env.drain()
     await env.finish(sweep=False)
