@@ -403,3 +403,23 @@ The move of the line buffers and the writeback data into one data buffer in macr
      - data corruption
      - The copy is a pass of its own that reads T's slot at S3 and sends the line to E's slot through the line queue, as for every move between slots. The tracker commits E only after that line has reached the banks.
      - ``test_dbuf.stash_lines_reach_memory`` (``top_dbuf_stash_memory``); ``top_io_stash`` (denied stashes in general)
+
+Buffer read timing, deletion requests and the idle boost
+--------------------------------------------------------
+
+The move of the buffer read to S2, deletion requests that are never dropped and the idle partition's boost were reviewed by one reader who had only the requirements and the plan. The rows keep the numbers of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - Partition 0 is backlogged at weight 8 and fifteen partitions at weight 1 each send one request every 17 cycles. Each request finds its queue idle and is boosted, so partition 0 receives 2 grants in 17 against its share of 8 in 23.
+     - fairness (full build)
+     - Every boosted grant is charged to the deficit, and a partition in debt takes no boost. The first request of an idle partition in debt is boosted only after 8 cycles, so the next paced request finds its queue busy and waits for its turn in the round. The deficit never falls below -1.
+     - Unit testbench ``front_wdrr_share`` and ``front_wdrr_share_verilator`` (that traffic on the full build, each share within 3% of its weighted max-min share); formal jobs ``wdrr`` and ``wdrr_reach`` (an idle partition's first grant within 11 cycles at any weights, small build); ``test_targets.target_idle_partition_grant`` (``top_targets``)

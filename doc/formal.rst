@@ -75,9 +75,19 @@ Sizes are those of the wrapper. A wrapper that needs fewer entries than the smal
      - With any requests on both ports, any held partition limits, and any free trackers and retirements, at most one entry more than the buffer holds is in flight. A request with any line, offered once, is admitted once, with its partition, transaction and kind, after exactly the requests of its partition taken before it (a core request before an I/O request of the same cycle), and never before it was taken. This holds for the first 9 cycles after reset only. PDR gave no answer within 600 s.
    * - ``wdrr``
      - ``kls_wdrr``
-     - small build (4 partitions), weights 4:2:1:1
+     - small build (4 partitions), any weights
      - PDR
-     - Known issue, fails. A partition whose request finds its queue empty, and which stays eligible, should be granted within 16 cycles while the other partitions request at will. The counterexample is in the known issues of the README.
+     - A request that finds its partition idle (the queue empty for 16 cycles, its arrival cycle included, reset counting as empty) and stays eligible is granted within 11 cycles of its arrival, while the other partitions request, arrive and change weights at will. Queues fill only after an arrival and empty only after a grant. The requirement is 16 cycles.
+   * - ``wdrr_reach``
+     - ``kls_wdrr``
+     - as ``wdrr``
+     - cover, depth 40
+     - Such a request can go 10 cycles after its arrival without a grant, so 11 cycles is the exact worst case.
+   * - ``wdrr_short_reach``
+     - ``kls_wdrr``
+     - small build, weights 4:2:1:1
+     - cover, depth 26
+     - A request that finds its queue empty after fewer than 16 empty cycles can go 16 cycles without a grant, so the idle partition's bound does not extend to it. No upper bound is proved for it (see below).
 
 Assertions in simulation
 ------------------------
@@ -100,6 +110,8 @@ Assertions in simulation
      - A stamp per admission: the age matrix matches the stamps, and each picker names the candidate with the oldest stamp.
    * - ``kls_pool_credit``
      - The credits outstanding never exceed the entries that no partition holds. The check in ``kls_tag_decide`` that a ReadShared completing with a credit finds a pool entry ready was already there.
+   * - ``kls_wdrr``
+     - A counter per partition of the cycles in which its queue was empty: a request that finds the queue idle and stays eligible, with the grant enabled, is granted within 8 cycles plus the number of partitions (12 in the small build, 24 in the full build). This is the bound that the late boost gives for any size, one cycle looser than the small build's proof.
    * - ``kls_tag_decide``
      - The directory steps of each committed core request on a present line: a shared data response leaves every core named before and the requester named, a unique copy (unique or exclusive data, or Comp to CleanUnique) leaves an owner pointer that names the requester, and a lookup writes an owner pointer only when no other core is named.
 
@@ -113,5 +125,7 @@ What the proofs do not cover
 - The writeback buffer (``kls_wb_buffer``), the data buffer's staging and the wake of a sleeper after its resource frees (``kls_tracker``) have no proof. Their simulation assertions are those the units had before.
 - ``ingress`` is bounded, and it runs with the unit enabled and initialized, with known opcodes only and with limits that do not change. The error report of a bad opcode is not checked.
 - ``pool`` is bounded, so a loss of credits or entries that needs more than 10 cycles after reset is not excluded. In the proof a conversion takes the pool entry in the same cycle, and the pool's vector reads and writes are tied off.
-- ``wdrr`` has no simulation assertion, because the bound does not hold. No bound on the first grant is proved.
+- ``wdrr`` holds the grant enabled and the followed request eligible. In the ingress a request without a tracker credit, or a busy admission stage, adds cycles that the bound does not count.
+- The full build's bound of 24 cycles on an idle partition's first grant is not proved. It is checked in simulation only.
+- No upper bound is proved on the wait of a request that finds its queue empty after fewer than 16 empty cycles. PDR gave no answer within 600 s for a bound of 40 cycles at weights 4:2:1:1, nor for 128 cycles at any weights, and BMC from reset stalls after about 24 cycles.
 - The proof front end cannot read ``$onehot``, so the SECDED decoder is replaced by ``dv/formal/kls_formal_secded_dec.sv`` in jobs that load it. Those jobs tie off every read through the decoder.

@@ -483,9 +483,44 @@ partitions whose oldest request has a tracker available. Within one partition, r
 admitted in the order in which they arrived, and a core request arriving in the same cycle as
 an I/O request of the same partition comes first. A backlogged partition receives
 ``WEIGHT`` admissions per round. A turn that a backlogged partition loses while it has no tracker
-available is kept for later, up to two rounds' worth. A partition whose queue was empty is
-admitted ahead of the round once per round, and that admission is charged to its deficit
-like any other.
+available is kept for later, up to two rounds' worth.
+
+Each partition has a deficit, the number of admissions it may still take in the current round.
+Every admission lowers it by one. A new round begins when no partition with an eligible request
+has a positive deficit, and it adds ``WEIGHT`` to every deficit, up to ``WEIGHT`` for a partition
+whose queue is empty and up to twice ``WEIGHT`` for one with requests. A partition whose deficit
+is negative is in debt. The deficit never falls below -1, so a partition owes at most one
+admission.
+
+A request that finds its partition's queue empty is boosted, that is, picked ahead of the round,
+once per round and only while its partition is not in debt. A partition is idle when its queue
+has been empty for 16 consecutive cycles, counting the cycle in which the request arrives, and
+the queues count as empty from reset. The first request of an idle partition is boosted whatever
+the round, again unless its partition is in debt. A first request of an idle partition in debt
+waits for its turn in the round, and if it has not been picked 8 cycles after its arrival, it is
+boosted then. Every boosted admission is charged to the deficit like any other, so a light
+partition that sends paced requests is held to its weight once it is in debt, and its requests
+then queue up as those of a backlogged partition.
+
+The wait of a first request is counted in the cycles after its arrival in which its partition has
+a tracker available and the admission stage can take a request. A request is admitted in the
+cycle after it is picked.
+
+===========================================  ==============================================
+First request                                Picked within
+===========================================  ==============================================
+Idle partition, small build, any weights     11 cycles (the requirement is 16)
+Idle partition, full build, any weights      24 cycles
+Queue empty for fewer than 16 cycles         no bound; more than 16 cycles is possible
+===========================================  ==============================================
+
+The bounds of idle partitions follow from the boost after 8 cycles and from the other
+partitions, each of which is boosted at most once while the request waits. The small build's
+bound is proved, and it is exact (see ``doc/formal.rst``). The full build's bound is not proved,
+and it exceeds 16 cycles only when more than seven other partitions are boosted in the same
+cycles. A request that finds its queue empty after a shorter gap waits for its turn in the round
+unless its boost of the round is still free. At weights 4:2:1:1 of the small build such a
+request can wait 16 cycles without being picked.
 
 Reset and initialization
 ------------------------

@@ -86,12 +86,13 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | AXI read bandwidth on streaming misses, victims modified in a core that acks with data | at least 90% | 100% | `make test` (`top_targets_victims`) |
 | AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 84.5% (84.0% with the same limits and no flood), missed | `make test` (`top_targets_flood`) |
 | Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
-| Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
+| Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice, also for probes sent 16 cycles after the EvCommit of a boosted probe | `make test` (`top_targets`) |
+| Shares with partition 0 backlogged at weight 8 and fifteen partitions at weight 1 each sending a request every 17 cycles (full build, ingress unit testbench) | each within 3% of its weighted max-min share (34.78% and 4.35%) | 34.78% for partition 0, 4.35% for each of the others (6,956 and 869 or 870 of 20,000 admissions in 20,000 cycles) | `make test` (`front_wdrr_share`) |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | I/O read bandwidth, back-to-back IoReads that hit, one slice | reported only; the specification's limit is one `IoRspData` beat every cycle | 1.000 (2000 beats in 2000 cycles) | `make test` (`top_review3_io_flood`) |
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
-| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
+| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.19 cycles (+8.5%), met with the contract below | `make test` (`top_isolation`) |
 | Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
 | Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
@@ -104,7 +105,7 @@ The isolation figure is measured with the same partition contract in both runs. 
 | 0 (replay) | 8 | 40 | 8 | 32 | 4 |
 | 1 to 3 (streaming) | 2 | 13 | 2 | 18 | 1 |
 
-Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
+Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.16 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.50 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
 The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the fixes of the error queue, the suspect table, the I/O response unit and uncorrectable held entries were merged. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
 
@@ -149,8 +150,10 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
 - The `pnr` target is not written yet, so the layout is not measured.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
-- The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
-- The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
+- The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order, the directory decision and the idle partition's first grant in the small build, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
+- No upper bound is proved on the wait of a request whose queue was empty for fewer than 16 cycles. In the small build at weights 4:2:1:1 such a request can go 16 cycles without a grant (`wdrr_short_reach`). PDR gave no answer within 600 s for a bound of 40 cycles, and BMC from reset stalls after about 24 cycles.
+- In the full build an idle partition's first request is picked within 24 cycles, which exceeds the 16 of the requirement when more than seven other partitions are boosted in the same cycles. That bound is checked by an assertion in simulation and is not proved.
+- The boost after 8 cycles of an idle partition in debt is reached by the formal jobs only. In `front_wdrr_share` the paced partitions are backlogged after their first request, and the chained probes of `top_targets` cannot show at the ports whether partition 3 was in debt.
 - Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
 - A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). That is over the half-hour aim, and the two-hour limit on a two-core machine is not shown to hold.
 - `make test` runs over the ten-minute aim (1,041 s on eight jobs). The slowest are `top_suspect_window` (503 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
