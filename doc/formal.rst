@@ -20,7 +20,7 @@ A job whose ``.sby`` file has a ``# known-issue: reason`` line is a failing proo
 
 ``make formal-<job>`` runs one job, for example ``make formal-dir_decide``.
 
-``make formal JOBS=2`` took 4 min 38 s of wall time and 60 s of processor time on the eight-core machine while other builds loaded it. ``err_queue`` is the longest job.
+``make formal JOBS=2`` took 1 min 14 s of wall time and 99 s of processor time on the eight-core machine while other builds loaded it. ``wdrr_reach`` (61 s) and ``wdrr`` (43 s) are the longest jobs.
 
 The jobs use SymbiYosys 0.68 and Yosys 0.69 with its built-in ``read_slang`` front end, with ABC's PDR and BMC engines and Yices 2.7 for k-induction. They are installed on the project's machines and are not installed by ``.ci/run``.
 
