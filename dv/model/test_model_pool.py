@@ -283,6 +283,30 @@ def test_evicts_empty_pool_vector():
     assert bench.model.finish() == []
 
 
+def test_back_to_back_evicts_empty_pool_vector():
+    for order in (((1, 9), (0, 8)), ((0, 8), (1, 9))):
+        print(f"Evicts of cores 0 and 1 in arrival order, RspWbComp order {order}")
+        bench = started()
+        pool_line(bench)
+        bench.req(0, 3, CoreOp.EVICT, LINE)
+        bench.req(1, 3, CoreOp.EVICT, LINE)
+        bench.commit(LINE, WAY, tracker=9, mode=DirMode.NONE, opcode=CoreOp.EVICT)
+        assert bench.model.pool_used(0, 0) == 0
+        for core, tracker in order:
+            bench.rsp(core, 3, tracker, CoreRsp.RSP_WB_COMP)
+        assert bench.model.finish() == []
+
+
+def test_back_to_back_evicts_empty_pool_vector_out_of_order():
+    bench = started()
+    pool_line(bench)
+    bench.req(0, 3, CoreOp.EVICT, LINE)
+    bench.req(1, 3, CoreOp.EVICT, LINE)
+    print("the commit that empties the vector comes from the tracker of core 0, which arrived first")
+    bench.commit(LINE, WAY, tracker=8, mode=DirMode.NONE, opcode=CoreOp.EVICT)
+    flagged("protocol", bench.rsp, 1, 3, 9, CoreRsp.RSP_WB_COMP)
+
+
 def test_evict_empties_pool_vector_too_early():
     bench = started()
     pool_line(bench)

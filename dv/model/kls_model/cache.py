@@ -1225,12 +1225,14 @@ class CacheModel(IoRules):
             cores = held.cores if held is not None and held.line == old.line else set()
         else:
             return None
-        for request in state.requests.values():
-            if (request.opcode == CoreOp.EVICT and request.line == old.line
-                    and request.core in cores and request.part == event["req_part"]
-                    and not request.effect):
-                return request
-        return None
+
+        # Requests of one partition take effect in arrival order, so the Evict that empties the
+        # vector is the last of its partition. The earlier ones cleared their bits without a commit.
+        candidates = [request for request in state.requests.values()
+                      if request.opcode == CoreOp.EVICT and request.line == old.line
+                      and request.core in cores and request.part == event["req_part"]
+                      and not request.effect]
+        return max(candidates, key=lambda request: request.seq, default=None)
 
     def _check_release(self, slice_index, event, old, new):
         """An Evict or WriteBack may only clear an owner pointer or empty a pool vector."""
