@@ -403,3 +403,33 @@ The move of the line buffers and the writeback data into one data buffer in macr
      - data corruption
      - The copy is a pass of its own that reads T's slot at S3 and sends the line to E's slot through the line queue, as for every move between slots. The tracker commits E only after that line has reached the banks.
      - ``test_dbuf.stash_lines_reach_memory`` (``top_dbuf_stash_memory``); ``top_io_stash`` (denied stashes in general)
+
+Review of the buffer read timing
+--------------------------------
+
+The buffer read was then moved from S3 to S2, so that a macro read and its correction never share a cycle with the write of the data array. One reader who had only the requirements and the plan reviewed that change. The rows keep the numbers of that review. The slice does not use the data buffer yet, so the tests named below run on the flop line buffers and writeback data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 10 30 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - A read finds line X in writeback entry E, and the copy out of E is made by a later pass that recorded E at the lookup. E frees after its last W beat, a miss takes it for victim Z, and the copy reads Z's line as X. A pass that is replayed and keeps the entry it recorded before the replay does the same.
+     - data corruption
+     - The lookup pass reads the entry that its S1 compare found at S2 and copies the line into its own slot through the line queue. A replayed pass compares again and never reads an entry recorded before the replay.
+     - ``test_dbuf_review.forward_replayed_at_last_write_beat`` (``top_dbuf_review_forward``). The test crowds the line queue with victim and I/O read lines around the lookup, but a replay is not visible at the ports, so it cannot show that the lookup was replayed.
+   * - 24
+     - The reader held that pulled core lines carry no poison, so a WriteBack of a line with a poisoned beat either loses the mark or keeps a stale one.
+     - data corruption (as reported)
+     - Not a fault of the design. The core write-data channel carries a poison bit per beat, and a write of the whole line replaces the poison bits of the tag entry with those of its data.
+     - ``test_dbuf_review.poisoned_line_written_back`` (``top_dbuf_review_poison_wb``)
+   * - 25
+     - The beats of a stash land in tracker T's slot first. The owner's older dirty ack data arrives later through the line queue and lands on top of them, and the stash writes the owner's stale line.
+     - data corruption
+     - A request that writes a whole line (an I/O write or a stash, permitted or not) drops the dirty data of its own snoop acks and never writes it into a slot.
+     - ``test_dbuf_review.stash_over_late_dirty_ack`` (``top_dbuf_review_stash_ack``); ``test_io.stash_over_dirty_owned_line`` (``top_io_stash``)
