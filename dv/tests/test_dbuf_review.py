@@ -408,19 +408,62 @@ async def random_backpressure_pooled_evicts(dut):
     env.raise_errors()
 
 
+class OwnerCycle:
+    """Cores take lines of a set as owner with ReadShared and give them up with Evict, run from the cycle loop.
+
+    The lines are left in state none, so each ReadShared hits and makes its
+    core the owner and each Evict clears the owner, and both write the tag row.
+    """
+
+    def __init__(self, env, cores, lines):
+        self.env = env
+        self.cores = list(cores)
+        self.lines = list(lines)
+        self.active = False
+        self.txns = []
+        env.cycle_hooks.append(self.step)
+
+    def step(self):
+        env = self.env
+        if env.in_reset or not self.active:
+            return
+        for core in self.cores:
+            model = env.cores[core]
+            if model.outstanding() >= 2:
+                continue
+            held = [line for line in self.lines if model.can_issue(EV, line)]
+            if held:
+                self.txns.append(model.issue(EV, held[0]))
+                continue
+            free = [line for line in self.lines if model.can_issue(RS, line)
+                    and not any(other.busy(line) or other.holds(line) for other in env.cores)]
+            if free:
+                self.txns.append(model.issue(RS, env.rng.choice(free)))
+
+
+def set_commits_near(env, set_index, line, cycle, window=4):
+    """Distances from a commit of a line to the commits of other lines of its set within a window after it."""
+    return sorted(event.cycle - cycle for events in env.commit_log.values() for event in events
+                  if event.slice == slice_of(line) and event.set == set_index and event.line_addr != line
+                  and 0 <= event.cycle - cycle <= window)
+
+
 @cocotb.test()
 async def poisoned_fill_beside_set_traffic(dut):
-    """A fill with one beat poisoned by an R error while hits to other lines of its set run in every cycle.
+    """A fill with one beat poisoned by an R error while other lines of its set are read and written in every cycle.
 
-    Seven lines of the set are resident and read by a hit stream, so
-    operations on the set pass the pipeline in the cycles around the fill. Reads
-    of the line by other cores wait behind the miss and pass right after it,
-    and the stream then reads the line too. The model checks every data
-    response of the line for exactly that beat poisoned.
+    Four of the seven other lines of the set are under a cluster vector and
+    read by a hit stream of five cores, and the other three are taken as
+    owner and evicted again by two cores, so operations that read and write
+    the tag row pass the pipeline in the cycles around the fill. Reads of the
+    line by three of the stream's cores wait behind the miss and pass right
+    after it, and the stream then reads the line too. The model checks every data response of the line for exactly
+    that beat poisoned.
     """
     env = await start(dut, 341, "poisoned_fill_set")
     shortest_ring(env)
     memory = env.memories[0]
+    close = 0
     for number in range(2 * BEATS):
         beat = number % BEATS
         set_index = 900 + number
@@ -428,34 +471,51 @@ async def poisoned_fill_beside_set_traffic(dut):
         line = line_in(0, set_index, 7)
         label = f"set {set_index}, beat {beat}"
         env.prefill(others + [line])
-        await prepare_shared(env, others, first=4, second=0)
+        await prepare_shared(env, others[:4], first=4, second=0)
+        await env.wait([env.request(6, RS, other) for other in others[4:]])
+        await env.wait([env.request(6, EV, other) for other in others[4:]])
         await settle(env)
         memory.inject_read_error(line, {beat})
         env.expected_poison[line] = 1 << beat
 
-        # Miss while the set is read in every cycle, with readers of the line waiting behind it
-        stream = Stream(env, cores=[4, 5, 6, 7], outstanding=8, lines=others)
+        # Miss while the set is read and written in every cycle, with readers of the line waiting behind it
+        stream = Stream(env, cores=[1, 2, 3, 4, 5], outstanding=8, lines=others[:4])
+        owners = OwnerCycle(env, [6, 7], others[4:])
         stream.start()
-        await env.cycles(40)
+        owners.active = True
+        # Shift the miss by three cycles a round, so the owner changes meet the fill at other distances
+        await env.cycles(40 + 3 * number)
         hits_before = len(stream.txns)
+        owned_before = len(owners.txns)
         miss = env.request(0, RS, line, delay=1)
         waiting = [env.request(core, RS, line, delay=2) for core in (1, 2, 3)]
         await env.wait([miss] + waiting, limit=3000)
         stream.lines.append(line)
         await env.cycles(60)
         stream.stop()
+        owners.active = False
         await env.drain()
+
+        # Check every read of the line and the tag entry
         hits = len(stream.txns) - hits_before
+        owned = len(owners.txns) - owned_before
+        fill = min(event.cycle for event in env.commit_log.get(line, []) if event.cycle >= miss.issued)
+        near = set_commits_near(env, set_index, line, fill)
+        close += bool(near)
         reads = [txn for txn in stream.txns if txn.line == line] + [miss] + waiting
-        env.log.info("%s: %d set reads by the stream, line read %d times, poison %s", label, hits, len(reads),
-                     sorted({txn.poison for txn in reads}))
+        env.log.info("%s: %d reads by the stream, %d ReadShared and Evict of owned lines, fill committed at %d with "
+                     "commits of other lines of the set %s cycles after it, line read %d times, poison %s", label,
+                     hits, owned, fill, near, len(reads), sorted({txn.poison for txn in reads}))
         for txn in reads:
             env.check(txn.poison == 1 << beat and clean_beats_equal(txn.data, env.golden.value(line), 1 << beat),
                       f"{label}: read of core {txn.core} answered at {txn.answered} returned poison {txn.poison:#x}")
-        env.check(hits >= 100, f"{label}: only {hits} set reads by the stream")
+        env.check(hits + owned >= 100 and owned >= 20, f"{label}: only {hits} reads and {owned} owner changes in the set")
         tag = await tag_poison(env, line)
         env.check(tag == 1 << beat, f"{label}: tag entry poison {tag:#x}")
         await drop_copies(env, line)
         env.cycle_hooks.remove(stream.step)
+        env.cycle_hooks.remove(owners.step)
         env.raise_errors()
+    env.log.info("%d of %d fills had a commit of another line of the set within four cycles", close, 2 * BEATS)
+    env.check(close >= BEATS, f"only {close} fills had a commit of another line of the set within four cycles")
     await env.finish()
