@@ -142,7 +142,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
-- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree: with it, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles.
+- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree. With it, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles, the case of `top_dbuf_review_fill_poison`. It also failed `top_random_backpressure` on two Evicts of one pooled line. The reference model bound the commit that empties a pool vector to the first open Evict of the partition instead of the last, which the outcome rules make the one that emptied it, and so flagged a correct order. The model is corrected, and `top_dbuf_review_pool_evicts` sends such Evicts back to back under backpressure.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
 - The assertions of the combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` check only rules that hold for every input, because their inputs come from unreset state that Verilator starts at random values. Rules about their inputs, such as at most one hit way or at most one pending write of a line, are not checked there.
 - `kls_tracker_order` and `kls_tracker_wb` still write out their own lowest-set-bit function instead of using the library encoder `kls_first_set`.
