@@ -7,7 +7,7 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from env import CORES, SHARED, Ack, CoreOp, DirMode, Env, Rsp, SnpOp, Traffic, line_in, slice_of  # noqa: E402
+from env import CORES, SHARED, Ack, CoreOp, DirMode, Env, Rsp, Traffic, line_in, slice_of  # noqa: E402
 from env.build import BEATS, LINE_BITS, beat_of  # noqa: E402
 from env.port import value  # noqa: E402
 from env.streams import Stream, make_dirty, prepare_shared  # noqa: E402
@@ -240,8 +240,9 @@ async def poisoned_line_written_back(dut):
         await env.regs.send_maintenance(0, OP_DELETE, set_index, way)
         env.check(env.regs.served(await env.regs.collect_maintenance(0)), f"{label}: deletion not served")
         await settle(env)
-        env.check(memory.stored_poison.get(line) == poison and clean_beats_equal(env.memory_line(line), written, poison),
-                  f"{label}: memory holds poison {memory.stored_poison.get(line, 0):#x}, {poison:#x} and the "
+        stored = memory.stored_poison.get(line, 0)
+        env.check(stored == poison and clean_beats_equal(env.memory_line(line), written, poison),
+                  f"{label}: memory holds poison {stored:#x}, {poison:#x} and the "
                   f"written data expected")
         from_memory = await env.run(3, RS, line)
         env.check(from_memory.poison == poison and clean_beats_equal(from_memory.data, written, poison),
@@ -274,6 +275,10 @@ class AckWatch:
         if value(h["snp_ack_valid"]) == 1 and value(h["snp_ack_ack"]) == Ack.DATA and \
                 value(h["snp_ack_core"]) == self.core:
             self.ack_data.append(self.env.cycle)
+
+
+def which(data, dirty):
+    return "core 2's dirty data" if data == dirty else "a wrong value"
 
 
 @cocotb.test()
@@ -320,15 +325,12 @@ async def stash_over_late_dirty_ack(dut):
             env.check(txn.data != dirty, f"{label}: the I/O data equals core 2's data")
             if expected == "memory":
                 env.check(env.memory_line(line) == txn.data,
-                          f"{label}: memory holds {'core 2' + chr(39) + 's dirty data' if env.memory_line(line) == dirty else 'a wrong value'}, "
-                          f"not the I/O data")
+                          f"{label}: memory holds {which(env.memory_line(line), dirty)}, not the I/O data")
 
             # Read the line back
             owner.ack_delay = None
             reader = await env.run(3, RS, line)
-            env.check(reader.data == txn.data,
-                      f"{label}: core 3 read {'core 2' + chr(39) + 's dirty data' if reader.data == dirty else 'a wrong value'}, "
-                      f"not the I/O data")
+            env.check(reader.data == txn.data, f"{label}: core 3 read {which(reader.data, dirty)}, not the I/O data")
             await drop_copies(env, line)
             env.raise_errors()
     await env.finish()
@@ -509,7 +511,8 @@ async def poisoned_fill_beside_set_traffic(dut):
         for txn in reads:
             env.check(txn.poison == 1 << beat and clean_beats_equal(txn.data, env.golden.value(line), 1 << beat),
                       f"{label}: read of core {txn.core} answered at {txn.answered} returned poison {txn.poison:#x}")
-        env.check(hits + owned >= 100 and owned >= 20, f"{label}: only {hits} reads and {owned} owner changes in the set")
+        env.check(hits + owned >= 100 and owned >= 20,
+                  f"{label}: only {hits} reads and {owned} owner changes in the set")
         tag = await tag_poison(env, line)
         env.check(tag == 1 << beat, f"{label}: tag entry poison {tag:#x}")
         await drop_copies(env, line)
