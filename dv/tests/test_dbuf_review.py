@@ -7,8 +7,9 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from env import CORES, SHARED, Ack, CoreOp, DirMode, Env, Rsp, Traffic, line_in, slice_of  # noqa: E402
+from env import CORES, SHARED, Ack, CoreOp, DirMode, Env, Err, Rsp, Traffic, line_in, slice_of  # noqa: E402
 from env.build import BEATS, LINE_BITS, beat_of  # noqa: E402
+from env.inject import flip_data  # noqa: E402
 from env.port import value  # noqa: E402
 from env.streams import Stream, make_dirty, prepare_shared  # noqa: E402
 
@@ -18,6 +19,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from kls_model.maintenance import OP_DELETE, OP_READ_TAG, decode_tag  # noqa: E402
 from test_dbuf import (PARTS, AxiLog, IoReadFlood, check_memory_holds_newest, one_way_partition,  # noqa: E402
                        settle, shortest_ring, start)
+from test_deletion import inject  # noqa: E402
 from test_random import pool, run_random  # noqa: E402
 
 RS = CoreOp.READ_SHARED
@@ -185,9 +187,10 @@ async def forward_replayed_at_last_write_beat(dut):
 
 @cocotb.test()
 async def poisoned_line_written_back(dut):
-    """A line poisoned by an R error is read with ReadUnique, written back with one beat poisoned and read again.
+    """A poisoned line is read with ReadUnique, written back with one beat poisoned and read again.
 
-    The core writes new data into the clean beats and keeps one beat poisoned,
+    The line is poisoned by R errors, or in the last case by an uncorrectable
+    word in the data array of a resident line. The core writes new data into the clean beats and keeps one beat poisoned,
     so the WriteBack replaces the line's poison bits with exactly that beat.
     Every later read, from the slice and from memory after the line is
     deleted with writeback, returns that beat poisoned and the written data in
@@ -197,13 +200,24 @@ async def poisoned_line_written_back(dut):
     memory = env.memories[0]
     writer = env.cores[0]
     writer.store_after_unique = 0.0
-    cases = [({beat}, beat) for beat in range(BEATS)] + [({0, 1}, 1), ({2, 3}, 2)]
-    for number, (errors, kept) in enumerate(cases):
+    cases = [({beat}, beat, "R error") for beat in range(BEATS)]
+    cases += [({0, 1}, 1, "R error"), ({2, 3}, 2, "R error"), ({1}, 1, "array error")]
+    for number, (errors, kept, cause) in enumerate(cases):
         line = line_in(0, 720 + number, 0)
-        label = f"R error on beats {sorted(errors)}, beat {kept} kept poisoned"
+        label = f"{cause} on beats {sorted(errors)}, beat {kept} kept poisoned"
         env.prefill([line])
-        memory.inject_read_error(line, errors)
         read_poison = sum(1 << beat for beat in errors)
+        if cause == "R error":
+            memory.inject_read_error(line, errors)
+        else:
+            # Make the line resident and clean, then break one word of the beat in its way
+            await env.run(4, RS, line)
+            await env.run(4, EV, line)
+            await settle(env)
+            set_index, way = env.model.model.slices[0].where[line]
+            env.model.model.expect_error(Err.DATA_POISONED, 2)
+            await inject(env, flip_data, 0, set_index, way, kept, 0, bits=2)
+            env.model.model.golden.poison(line, read_poison)
         env.expected_poison[line] = read_poison
 
         # Read exclusively, then write every beat but keep one poisoned
