@@ -435,6 +435,9 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
    * - ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``
      - modified lines leave a core only through snoops, so the runs go on where a WriteBack fault would stop the others
      - 48 lines, and 48 lines at twelve per set, 20,000 cycles each
+   * - ``top_dbuf_review_pool_evicts``
+     - the traffic of ``top_random_backpressure`` with more shared reads, and every holder of a line under a pool pointer evicting it back to back, so a vector often empties before the first Evict's RspWbComp
+     - 24 lines, 20,000 cycles
    * - ``top_pool_random``
      - random sharing in four partitions with pool quotas of 1 to 4 entries and two-way masks, so lines fall back and pool entries are reused
      - 48 lines
@@ -457,7 +460,7 @@ Coverage runs and run time
 ``make coverage`` runs every unit testbench that ``make test`` runs under Verilator, and the top-level tests listed in ``dv/coverage.list``.
 They were chosen from coverage runs of 33 of the small build's top-level tests, for the cover points and lines that each one hits alone, against its run time.
 The runs that were left out of the list added one branch and no line or cover point to it.
-These top-level tests have not been run under coverage: ``top_random_hot_lines``, ``top_random_set_conflicts``, ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``, ``top_pool_random``, ``top_io_random``, ``top_reset_mid_traffic``, ``top_review2``, every case of ``top_review`` but two, ``top_targets``, ``top_isolation`` and ``top_suspect_window``.
+These top-level tests have not been run under coverage: ``top_random_hot_lines``, ``top_random_set_conflicts``, ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``, ``top_pool_random``, ``top_io_random``, ``top_reset_mid_traffic``, ``top_review2``, every case of ``top_review`` but two, ``top_targets``, ``top_isolation``, ``top_suspect_window`` and the five ``top_dbuf_review`` tests.
 Every test left out still runs in ``make test`` on the simulator.
 Of the long tests above, only ``top_random_backpressure`` runs under coverage, because it alone fills the response unit's and the directory's queues.
 
