@@ -436,7 +436,7 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
      - modified lines leave a core only through snoops, so the runs go on where a WriteBack fault would stop the others
      - 48 lines, and 48 lines at twelve per set, 20,000 cycles each
    * - ``top_dbuf_review_pool_evicts``
-     - the traffic of ``top_random_backpressure`` with more shared reads, and every holder of a line under a pool pointer evicting it back to back, so a vector often empties before the first Evict's RspWbComp
+     - the traffic of ``top_random_backpressure`` with more shared reads, every holder of a line under a pool pointer evicting it back to back and the dataless responses ready a quarter of the time, so a vector often empties while an earlier Evict's RspWbComp is still due
      - 24 lines, 20,000 cycles
    * - ``top_pool_random``
      - random sharing in four partitions with pool quotas of 1 to 4 entries and two-way masks, so lines fall back and pool entries are reused

@@ -190,8 +190,9 @@ async def poisoned_line_written_back(dut):
     """A poisoned line is read with ReadUnique, written back with one beat poisoned and read again.
 
     The line is poisoned by R errors, or in the last case by an uncorrectable
-    word in the data array of a resident line. The core writes new data into the clean beats and keeps one beat poisoned,
-    so the WriteBack replaces the line's poison bits with exactly that beat.
+    word in the data array of a resident line. The core writes new data into
+    the clean beats and keeps one beat poisoned, so the WriteBack replaces
+    the line's poison bits with exactly that beat.
     Every later read, from the slice and from memory after the line is
     deleted with writeback, returns that beat poisoned and the written data in
     the others.
@@ -355,13 +356,15 @@ class PooledEvicts:
 
     It picks a line whose tracked pool vector has two or more cores, every one
     of which holds the line shared with no request open on it, and sends their
-    Evicts in consecutive cycles, so the last one empties the vector.
+    Evicts in consecutive cycles, so the last one empties the vector. It also
+    keeps the dataless response channel ready a quarter of the time.
     """
 
-    def __init__(self, env, lines, gap=(20, 60)):
+    def __init__(self, env, lines, gap=(10, 30), rsp_ready=0.25):
         self.env = env
         self.lines = list(lines)
         self.gap = gap
+        self.rsp_ready = rsp_ready
         self.next_cycle = 0
         self.groups = []
         self.wb_comps = {}
@@ -374,9 +377,14 @@ class PooledEvicts:
         for port in env.ports:
             h = port.h
             if value(h["core_rsp_valid"]) == 1 and port.ready["rsp"] and value(h["core_rsp_rsp"]) == Rsp.WB_COMP:
-                self.wb_comps[(value(h["core_rsp_core"]), value(h["core_rsp_txn_id"]))] = env.cycle
+                key = (value(h["core_rsp_core"]), value(h["core_rsp_txn_id"]))
+                self.wb_comps.setdefault(key, []).append(env.cycle)
         if env.traffic is None or env.cycle < self.next_cycle:
             return
+
+        # Slow the dataless responses further, so RspWbComps wait while the last Evict commits
+        for port in env.ports:
+            port.ready_probability["rsp"] = self.rsp_ready
         for line in env.rng.sample(self.lines, len(self.lines)):
             state = env.model.model.slices[slice_of(line)].state(line)
             if not state.present or state.mode != DirMode.POOL or state.vector is None or len(state.vector) < 2:
@@ -393,7 +401,11 @@ class PooledEvicts:
         self.next_cycle = env.cycle + env.rng.randint(*self.gap)
 
     def emptied(self):
-        """Groups whose vector an Evict emptied, and those of them emptied before the first Evict's RspWbComp."""
+        """Groups whose vector an Evict emptied, and those emptied before the RspWbComp of an earlier Evict.
+
+        The last Evict to be accepted empties the vector. In the second kind the
+        commit meets two or more Evicts of the group whose RspWbComp is still due.
+        """
         emptied, early = 0, 0
         for cycle, line, evicts in self.groups:
             commits = [event.cycle for event in self.env.commit_log.get(line, [])
@@ -402,9 +414,11 @@ class PooledEvicts:
             if not commits:
                 continue
             emptied += 1
-            first = min(evicts, key=lambda txn: (txn.accepted or 0))
-            answered = self.wb_comps.get((first.core, first.txn_id))
-            if answered is not None and commits[0] < answered:
+            earlier = sorted(evicts, key=lambda txn: txn.accepted or 0)[:-1]
+            # Transaction ids are reused, so take the first RspWbComp after the group was sent
+            answered = [min((at for at in self.wb_comps.get((txn.core, txn.txn_id), []) if at > cycle), default=None)
+                        for txn in earlier]
+            if any(at is None or commits[0] < at for at in answered):
                 early += 1
         return emptied, early
 
@@ -418,9 +432,9 @@ async def random_backpressure_pooled_evicts(dut):
     await run_random(env, lines, 20000, Traffic(lines, activity=0.2, unique=0.15, upgrade=0.05), backpressure=0.5)
     emptied, early = evicts.emptied()
     env.log.info("%d groups of Evicts sent to pooled lines, %d emptied the vector, %d of them before the RspWbComp "
-                 "of the first Evict", len(evicts.groups), emptied, early)
+                 "of an earlier Evict of the group", len(evicts.groups), emptied, early)
     env.check(len(evicts.groups) >= 20, f"only {len(evicts.groups)} groups of Evicts to pooled lines")
-    env.check(early >= 5, f"only {early} pool vectors emptied before the first Evict's RspWbComp")
+    env.check(early >= 5, f"only {early} pool vectors emptied before the RspWbComp of an earlier Evict")
     env.raise_errors()
 
 
