@@ -404,10 +404,10 @@ The move of the line buffers and the writeback data into one data buffer in macr
      - The copy is a pass of its own that reads T's slot at S3 and sends the line to E's slot through the line queue, as for every move between slots. The tracker commits E only after that line has reached the banks.
      - ``test_dbuf.stash_lines_reach_memory`` (``top_dbuf_stash_memory``); ``top_io_stash`` (denied stashes in general)
 
-Review of the buffer read timing
---------------------------------
+Buffer read timing, deletion requests and the idle boost
+--------------------------------------------------------
 
-The buffer read was then moved from S3 to S2, so that a macro read and its correction never share a cycle with the write of the data array. One reader who had only the requirements and the plan reviewed that change. The rows keep the numbers of that review. The slice does not use the data buffer yet, so the tests named below run on the flop line buffers and writeback data.
+The move of the buffer read to S2, deletion requests that are never dropped and the idle partition's boost were reviewed by one reader who had only the requirements and the plan. The rows keep the numbers of that review.
 
 .. list-table::
    :header-rows: 1
@@ -433,3 +433,5 @@ The buffer read was then moved from S3 to S2, so that a macro read and its corre
      - data corruption
      - A request that writes a whole line (an I/O write or a stash, permitted or not) drops the dirty data of its own snoop acks and never writes it into a slot.
      - ``test_dbuf_review.stash_over_late_dirty_ack`` (``top_dbuf_review_stash_ack``); ``test_io.stash_over_dirty_owned_line`` (``top_io_stash``)
+
+The slice does not use the data buffer yet, so the tests of rows 23 to 25 run on its flop line buffers and writeback data.
