@@ -33,3 +33,9 @@ ROUTER_EXE = $(shell command -v $(ROUTER))
 # Versions for tools/README.rst
 tool-versions:
 	@for tool in $(SIM) $(SYNTH) $(EQUIV) $(ROUTER); do $$tool --version | head -n 1; done
+
+# Layout of one unit by the stock flow, with the router as its OpenROAD
+# Arguments: config, unit, netlist, macros, work folder
+pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) UNIT=$(2) UNIT_NETLIST=$(abspath $(3)) UNIT_MACROS="$(4)" \
+  WORK_HOME=$(abspath $(5)) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) finish
