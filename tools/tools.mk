@@ -39,3 +39,7 @@ tool-versions:
 pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) UNIT=$(2) UNIT_NETLIST=$(abspath $(3)) UNIT_MACROS="$(4)" \
   WORK_HOME=$(abspath $(5)) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) finish
+
+# Equivalence of one routed unit against its RTL
+# Arguments: top, file list, routed netlist, work folder, cell libraries
+equiv_unit_cmd = tools/equiv_unit.sh $(1) $(2) $(3) $(4) $(5)
