@@ -20,7 +20,7 @@ include tools/tools.mk
 include tools/cocotb.mk
 
 .PHONY: all lint lint-lib elab test coverage formal model synth clean sim-sv sim-sv-verilator py-test \
-  mutants sim-sv-build sim-sv-verilator-build
+  mutants sim-sv-build sim-sv-verilator-build pnr
 
 all: lint elab test
 
@@ -146,6 +146,39 @@ synth: check-build-full
 	@$(call synth_cmd,kls_llc_full,rtl/kls_llc_full.f,syn/kls_llc.sdc,$(BUILD_DIR)/synth) \
 	  > $(BUILD_DIR)/synth/kls_llc_full.log 2>&1 || { tail -n 40 $(BUILD_DIR)/synth/kls_llc_full.log; exit 1; }
 	@grep "^synth:" $(BUILD_DIR)/synth/kls_llc_full.log
+
+# Layout unit by unit, outside CI
+# Each unit is synthesized alone from a wrapper that sets the full-build parameters, placed and
+# routed in its own work folder, and its routed netlist is proved against the RTL.
+# UNIT_MACROS_<unit> names the memory macros of a unit, none in the units listed so far.
+PNR_UNITS ?= kls_wb_bound_full kls_suspect_full kls_err_queue_full kls_ingress_full
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_CORES ?= 2
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC := syn/pnr/kls_unit.sdc
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; done; \
+	python3 syn/pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
+	exit $$status
+
+pnr-unit-%: JOBS := $(PNR_CORES)
+pnr-unit-%: SYN_KEEP_MODULES :=
+pnr-unit-%:
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(PNR_DIR)/$*/synth
+	@echo "pnr: $* synthesis, log in $(PNR_DIR)/$*/synth.log"
+	@$(call synth_cmd,$*,syn/pnr/$*.f,$(PNR_SDC),$(PNR_DIR)/$*/synth) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth.log; exit 1; }
+	@grep "^synth:.*worst setup slack" $(PNR_DIR)/$*/synth.log
+	@echo "pnr: $* place and route, log in $(PNR_DIR)/$*/flow.log"
+	@start=$$(date +%s); \
+	$(call pnr_flow_cmd,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth/$*.v,$(UNIT_MACROS_$*),$(PNR_DIR)/$*) \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/flow_seconds; \
+	echo "pnr: $* place and route done in $$(cat $(PNR_DIR)/$*/flow_seconds) s"
+	@$(call equiv_unit_cmd,$*,syn/pnr/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv,$(SYN_SLOW_LIBS))
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,0 +1,161 @@
+#!/usr/bin/env python3
+"""Unit layout summary"""
+
+import argparse
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+PLATFORM = "asap7"
+VARIANT = "base"
+
+SLACK_LINE = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)$")
+NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
+UNROUTED_LINE = re.compile(r"unrouted \S+$")
+CELLS_LINE = re.compile(r"cells logic (\d+) macros (\d+)$")
+ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+DRC_ENTRY = re.compile(r"violation type:")
+DRC_DETAIL = re.compile(r"\s*(srcs:|bbox\s*=|layer\s*:|congestion information)")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_figures(path):
+    """Read the figures ahead of the path listing of the unit report."""
+    text = read_text(path)
+    slacks = {}
+    nets = cells = None
+    for number, line in enumerate(text.splitlines(), 1):
+        line = line.strip()
+        if line.startswith("paths "):
+            break
+        if match := SLACK_LINE.match(line):
+            corner, check, worst, total = match.groups()
+            slacks[(corner, check)] = (float(worst), float(total))
+        elif match := NETS_LINE.match(line):
+            nets = tuple(int(value) for value in match.groups())
+        elif UNROUTED_LINE.match(line):
+            continue
+        elif match := CELLS_LINE.match(line):
+            cells = tuple(int(value) for value in match.groups())
+        else:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+    ended = text.rstrip().endswith("end")
+    missing = [f"slack {c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in slacks]
+    if nets is None:
+        missing.append("nets")
+    if cells is None:
+        missing.append("cells")
+    if not ended:
+        missing.append("end")
+    if missing:
+        raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
+    return slacks, nets, cells
+
+
+def read_drc(log_path, drc_path):
+    """Take the router's last violation count and check it against its DRC report."""
+    counts = ROUTE_VIOLATIONS.findall(read_text(log_path))
+    if not counts:
+        raise ReportError(f"{log_path}: no violation count from the router")
+    entries = 0
+    for number, line in enumerate(read_text(drc_path).splitlines(), 1):
+        if not line.strip():
+            continue
+        if DRC_ENTRY.match(line):
+            entries += 1
+        elif not DRC_DETAIL.match(line):
+            raise ReportError(f"{drc_path}:{number}: unparsed line: {line}")
+    final = int(counts[-1])
+    if final != entries:
+        raise ReportError(f"{log_path}: {final} violations, but {entries} in {drc_path}")
+    return final
+
+
+def read_seconds(path):
+    text = read_text(path).strip()
+    if not text.isdigit():
+        raise ReportError(f"{path}: unparsed run time: {text}")
+    return int(text)
+
+
+def read_equivalence(path):
+    text = read_text(path).strip()
+    if not text.isdigit():
+        raise ReportError(f"{path}: unparsed exit status: {text}")
+    return int(text)
+
+
+def summarize(folder, unit):
+    work = folder / unit
+    reports = work / "reports" / PLATFORM / unit / VARIANT
+    logs = work / "logs" / PLATFORM / unit / VARIANT
+    slacks, nets, cells = read_figures(reports / "6_unit.rpt")
+    drc = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
+    seconds = read_seconds(work / "flow_seconds")
+    equivalence = read_equivalence(work / "equiv" / "exit_status")
+
+    faults = []
+    if nets[1]:
+        faults.append(f"{nets[1]} unrouted nets")
+    if drc:
+        faults.append(f"{drc} DRC violations")
+    for (corner, check), (worst, _) in sorted(slacks.items()):
+        if worst < 0:
+            faults.append(f"{check} slack {worst:.2f} ps at {corner}")
+    if equivalence:
+        faults.append(f"equivalence not proved (exit {equivalence})")
+    row = [unit, str(cells[0]), str(cells[1]), str(nets[0]), str(nets[1]), str(drc)]
+    row += [f"{slacks[(corner, check)][0]:.1f}" for corner in CORNERS for check in CHECKS]
+    row.append(str(seconds))
+    row.append("proved" if equivalence == 0 else f"exit {equivalence}")
+    return row, faults
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--dir", type=Path, required=True, help="folder of the unit work folders")
+    parser.add_argument("units", nargs="+")
+    arguments = parser.parse_args()
+
+    header = ["unit", "cells", "macros", "nets", "unrouted", "DRC"]
+    header += [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
+    header += ["flow s", "equivalence"]
+    rows = [header]
+    failed = False
+
+    # Read every unit, so one failure still shows the others
+    for unit in arguments.units:
+        print(f"pnr: reading the reports of {unit}")
+        try:
+            row, faults = summarize(arguments.dir, unit)
+        except ReportError as error:
+            print(f"pnr: {unit} FAILED: {error}")
+            rows.append([unit] + ["-"] * (len(header) - 1))
+            failed = True
+            continue
+        for fault in faults:
+            print(f"pnr: {unit} FAILED: {fault}")
+        failed |= bool(faults)
+        rows.append(row)
+
+    # Print the table, slacks in ps
+    widths = [max(len(row[column]) for row in rows) for column in range(len(header))]
+    for row in rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    print(f"pnr: {'FAILED' if failed else 'passed'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
