@@ -26,11 +26,18 @@ gatesyn ref --top "$top" "${lib_options[@]}" -o "$folder/in/ref.v" \
   --findings "$folder/in/findings.txt" -f "$filelist" > "$folder/ref.log" 2>&1 \
   || { tail -n 20 "$folder/ref.log"; exit 1; }
 
-# Refuse a reference with x, undriven nets or case hints, which this job has no dont_care for
-if grep -v -E '^(wire|memory|module|file|box) ' "$folder/in/findings.txt"; then
-  echo "equiv: $top reference findings above need a dont_care job" >&2
+# Let an x of the reference take any value where the findings name one
+# Any other finding (z, latch, init, stop and the like) needs a job of its own, so it stops here.
+golden_x=free
+if grep -E '^(x|undriven|full_case|parallel_case) ' "$folder/in/findings.txt"; then
+  echo "equiv: $top reference findings above, proved with golden_x: dont_care"
+  golden_x=dont_care
+fi
+if grep -v -E '^(wire|memory|module|file|box|x|undriven|full_case|parallel_case) ' "$folder/in/findings.txt"; then
+  echo "equiv: $top reference findings above are not handled by this job" >&2
   exit 1
 fi
+echo "$golden_x" > "$folder/golden_x"
 
 # Write the job, one clock
 lib_list=$(printf "'%s', " "${libs[@]}")
@@ -42,7 +49,7 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 budget_wall_s: ${EQUIV_BUDGET_S:-900}
