@@ -89,11 +89,14 @@ def read_seconds(path):
     return int(text)
 
 
-def read_equivalence(path):
-    text = read_text(path).strip()
-    if not text.isdigit():
-        raise ReportError(f"{path}: unparsed exit status: {text}")
-    return int(text)
+def read_equivalence(folder):
+    status = read_text(folder / "exit_status").strip()
+    if not status.isdigit():
+        raise ReportError(f"{folder}/exit_status: unparsed exit status: {status}")
+    golden_x = read_text(folder / "golden_x").strip()
+    if golden_x not in ("free", "dont_care"):
+        raise ReportError(f"{folder}/golden_x: unparsed x rule: {golden_x}")
+    return int(status), golden_x
 
 
 def summarize(folder, unit):
@@ -103,7 +106,7 @@ def summarize(folder, unit):
     slacks, nets, cells = read_figures(reports / "6_unit.rpt")
     drc = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
     seconds = read_seconds(work / "flow_seconds")
-    equivalence = read_equivalence(work / "equiv" / "exit_status")
+    equivalence, golden_x = read_equivalence(work / "equiv")
 
     faults = []
     if nets[1]:
@@ -118,7 +121,10 @@ def summarize(folder, unit):
     row = [unit, str(cells[0]), str(cells[1]), str(nets[0]), str(nets[1]), str(drc)]
     row += [f"{slacks[(corner, check)][0]:.1f}" for corner in CORNERS for check in CHECKS]
     row.append(str(seconds))
-    row.append("proved" if equivalence == 0 else f"exit {equivalence}")
+    if equivalence:
+        row.append(f"exit {equivalence}")
+    else:
+        row.append("proved" if golden_x == "free" else "proved, x as don't care")
     return row, faults
 
 
