@@ -101,18 +101,25 @@ parser.add_argument("--data", type=int, default=15, help="data rows to draw")
 parser.add_argument("--table", type=Path, default=DEFAULT_TABLE)
 parser.add_argument("--units", default="", help="draw only from these units, separated by spaces "
                     "or commas (all units by default)")
+parser.add_argument("--files", default="", help="draw only from these files of the units, "
+                    "separated by spaces or commas (every file by default)")
 parser.add_argument("--dry-run", action="store_true", help="print the rows, append nothing")
 args = parser.parse_args()
 units = [unit for unit in re.split(r"[\s,]+", args.units) if unit]
+files = [path for path in re.split(r"[\s,]+", args.files) if path]
 try:
     if [unit for unit in units if unit not in UNITS]:
         raise TableError(f"unknown units {[unit for unit in units if unit not in UNITS]}")
+    known = {path for unit in units or UNITS for path in unit_files(unit)}
+    if [path for path in files if path not in known]:
+        raise TableError(f"files outside the units {[path for path in files if path not in known]}")
 
     # Collect the lines that the table does not hold yet
     _, rows = read_table(args.table)
     taken = {(row.file, row.old) for row in rows}
     pool = ["\t".join([unit, path, str(number), *rest]) for unit in units or UNITS
             for path in unit_files(unit) if not path.endswith("_pkg.sv")
+            and (not files or path in files)
             for number, *rest in candidates(path) if (path, rest[2]) not in taken]
     print(f"draw: {len(pool)} candidate lines", file=sys.stderr)
 
@@ -137,7 +144,8 @@ try:
     lines.insert(0, f"# draw {args.table.read_text().count('# draw ') + 1}: seed \"{args.seed}\", "
                  f"commit {head}{' with uncommitted rtl changes' if dirty else ''}, "
                  f"{run('shuf', '--version').splitlines()[0]}, {args.control} control and "
-                 f"{args.data} data rows{' of units ' + ' '.join(units) if units else ''}, "
+                 f"{args.data} data rows{' of units ' + ' '.join(units) if units else ''}"
+                 f"{' in ' + ' '.join(files) if files else ''}, "
                  f"M{start:02d} to M{start + len(chosen) - 1:02d}")
     if not args.dry_run:
         with args.table.open("a") as handle:

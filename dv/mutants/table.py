@@ -31,6 +31,8 @@ UNITS = {
     "delete": ["rtl/kls_delete.sv"],
     "maint": ["rtl/kls_maint.sv", "rtl/kls_suspect.sv"],
     "regs": ["rtl/kls_regs.sv", "rtl/kls_regs_events.sv"],
+    "wb_bound": ["rtl/kls_wb_bound.sv"],
+    "err_queue": ["rtl/kls_err_queue.sv"],
     "lib": ["rtl/lib/*.sv"],
 }
 
