@@ -98,7 +98,7 @@ py-test:
 
 # Units whose mutant rows run, extended in the landing where a unit's own tests first pass
 MUTANT_UNITS := lib ingress tag_pipe partition tracker data_array line_buf mem_port directory pool rsp_out stash \
-  delete maint regs
+  delete maint regs wb_bound err_queue
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 
 # Planted test bugs, run on copies under build/mutants
