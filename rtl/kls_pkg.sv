@@ -17,6 +17,7 @@ package kls_pkg;
     int unsigned pending_writes;
     int unsigned ingress_entries;
     int unsigned suspect_entries;
+    int unsigned suspect_tick_shift;
     int unsigned addr_width;
     int unsigned txn_id_width;
   } kls_cfg_t;
@@ -36,6 +37,7 @@ package kls_pkg;
       pending_writes: 48,
       ingress_entries: 64,
       suspect_entries: 16,
+      suspect_tick_shift: 16,
       addr_width: 48,
       txn_id_width: 8
   };
@@ -55,6 +57,7 @@ package kls_pkg;
       pending_writes: 48,
       ingress_entries: 64,
       suspect_entries: 16,
+      suspect_tick_shift: 16,
       addr_width: 48,
       txn_id_width: 8
   };

@@ -43,7 +43,7 @@ module kls_suspect #(
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Entries = Cfg.suspect_entries;
-  localparam int unsigned TickShift = 16;
+  localparam int unsigned TickShift = Cfg.suspect_tick_shift;
   localparam int unsigned WindowTicks = 16;
   localparam int unsigned TimeWidth = TickShift + StampWidth;
   localparam logic [1:0] DeleteCount = 2'd3;

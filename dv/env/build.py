@@ -9,19 +9,23 @@ GEOMETRY = {
     "full": {"slices": 8, "ways": 16, "cores": 32, "partitions": 16},
 }
 
+# Testbench tops that run a build with other configuration fields, as their harness sets them
+VARIANTS = {"small_window": ("small", {"suspect_tick_shift": 8})}
+
 
 def selected_build():
-    """Name of the build under test: KLS_TB_BUILD, else the testbench top (kls_tb_<build>)."""
+    """Build under test and its changed fields: KLS_TB_BUILD, else the top (kls_tb_<build>)."""
     name = os.environ.get("KLS_TB_BUILD")
     if not name:
         top = os.environ.get("COCOTB_TOPLEVEL", "kls_tb_small")
         name = top.removeprefix("kls_tb_")
+    name, changes = VARIANTS.get(name, (name, {}))
     if name not in GEOMETRY:
         raise RuntimeError(f"no geometry for build '{name}'; known builds: {', '.join(GEOMETRY)}")
-    return name
+    return name, changes
 
 
-BUILD = selected_build()
+BUILD, BUILD_CHANGES = selected_build()
 SLICES = GEOMETRY[BUILD]["slices"]
 WAYS = GEOMETRY[BUILD]["ways"]
 SETS = 1024

@@ -1,10 +1,11 @@
 """Golden lines, holders and the reference model"""
 
 import collections
+import dataclasses
 import sys
 from pathlib import Path
 
-from .build import BEATS, BUILD, beat_of
+from .build import BEATS, BUILD, BUILD_CHANGES, beat_of
 from .slice_hash import slice_of
 
 MODEL_DIR = Path(__file__).resolve().parents[1] / "model"
@@ -92,11 +93,12 @@ class ModelBridge:
         if str(MODEL_DIR) not in sys.path:
             sys.path.insert(0, str(MODEL_DIR))
         from kls_model import CacheModel, StimulusError, Violation  # noqa: PLC0415
+        from kls_model.build import build_by_name  # noqa: PLC0415
 
         self.stimulus_error = StimulusError
         self.violation = Violation
         self.model = CacheModel(
-            BUILD,
+            dataclasses.replace(build_by_name(BUILD), **BUILD_CHANGES),
             initial=env.initial_value,
             slice_of=slice_of,
             raise_on_violation=False,

@@ -24,7 +24,8 @@ def check_bits(data_width):
 
 def _slice(dut, slice_index):
     try:
-        return dut.u_dut.u_llc.g_slice[slice_index].u_slice
+        top = dut.u_dut.u_llc if _has(dut.u_dut, "u_llc") else dut.u_dut
+        return top.g_slice[slice_index].u_slice
     except (AttributeError, IndexError) as error:
         raise LookupError(f"no slice {slice_index} under {dut._name}") from error
 

@@ -32,6 +32,7 @@ module kls_formal_dir_decide #(
       pending_writes: 4,
       ingress_entries: 4,
       suspect_entries: 2,
+      suspect_tick_shift: 16,
       addr_width: 16,
       txn_id_width: 2
   };

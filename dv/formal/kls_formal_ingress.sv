@@ -16,6 +16,7 @@ localparam kls_pkg::kls_cfg_t KlsFormalIngressCfg = '{
     pending_writes: 4,
     ingress_entries: 4,
     suspect_entries: 2,
+    suspect_tick_shift: 16,
     addr_width: 10,
     txn_id_width: 2
 };

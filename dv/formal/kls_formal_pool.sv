@@ -36,6 +36,7 @@ module kls_formal_pool #(
       pending_writes: 4,
       ingress_entries: 4,
       suspect_entries: 2,
+      suspect_tick_shift: 16,
       addr_width: 16,
       txn_id_width: 2
   };

@@ -35,6 +35,7 @@ module kls_formal_tracker_order #(
       pending_writes: 4,
       ingress_entries: 4,
       suspect_entries: 2,
+      suspect_tick_shift: 16,
       addr_width: 16,
       txn_id_width: 2
   };

@@ -15,7 +15,7 @@ from env.inject import flip_data, flip_map, flip_pool, flip_tag  # noqa: E402
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from kls_model.maintenance import (OP_DELETE, OP_READ_MAP, OP_READ_TAG, OP_RESTORE, RSP_DONE,  # noqa: E402
-                                   WINDOW_MAX, background_victim, decode_tag)
+                                   WINDOW_TICKS, background_victim, decode_tag)
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -524,7 +524,12 @@ async def suspect_two_within_one_after_window(dut):
         first = first if first is not None else env.cycle
         await settle(env)
     await check_suspects(env, slice_index, "after two corrected errors")
-    await idle(env, first + WINDOW_MAX + 1000 - env.cycle)
+    # Check the window that the model takes against the one the harness built
+    window = model(env).maint.slices[slice_index].suspect.window_max
+    built = int(dut.suspect_tick_shift.value) if hasattr(dut, "suspect_tick_shift") else 16
+    env.check(window == (WINDOW_TICKS + 1) << built,
+              f"the model's window ends at {window} cycles, the harness's tick is 2^{built}")
+    await idle(env, first + window + 1000 - env.cycle)
     model(env).expect_error(Err.DATA_CORRECTED)
     await inject(env, flip_data, slice_index, set_index, way, 3, 1, bits=1)
     await hit_for_tag_error(env, line, 3)

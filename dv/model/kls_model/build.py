@@ -31,6 +31,7 @@ class Build:
     pool_entries: int
     trackers: int
     txn_id_bits: int = 8
+    suspect_tick_shift: int = 16
 
     @property
     def clusters(self):

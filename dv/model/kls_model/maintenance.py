@@ -6,8 +6,10 @@ from dataclasses import dataclass
 from .build import CoreOp, DirMode, Err, EventKind, ReqOp
 
 SUSPECT_ENTRIES = 16
-WINDOW_MIN = 1 << 20
-WINDOW_MAX = (1 << 20) + (1 << 16)
+SUSPECT_TICK_SHIFT = 16
+WINDOW_TICKS = 16
+WINDOW_MIN = WINDOW_TICKS << SUSPECT_TICK_SHIFT
+WINDOW_MAX = (WINDOW_TICKS + 1) << SUSPECT_TICK_SHIFT
 SUSPECT_ERRORS = (Err.TAG_CORRECTED, Err.DATA_CORRECTED, Err.POOL_CORRECTED)
 MAINT_QUEUE = 4
 
@@ -110,24 +112,27 @@ class SuspectEntry:
 class SuspectTable:
     """Suspect table of one slice.
 
-    The window of an entry ends between WINDOW_MIN and WINDOW_MAX cycles after its
-    first error, at a point the slice chooses. An error inside that band is
-    ambiguous: ``error`` then returns "either" and the table keeps both readings
-    apart by refusing to predict until the entry is gone.
+    The window of an entry ends between 16 and 17 ticks of 2^tick_shift cycles after
+    its first error (WINDOW_MIN and WINDOW_MAX in the shipped builds), at a point the
+    slice chooses. An error inside that band is ambiguous: ``error`` then returns
+    "either" and the table keeps both readings apart by refusing to predict until the
+    entry is gone.
     """
 
-    def __init__(self, entries=SUSPECT_ENTRIES):
+    def __init__(self, entries=SUSPECT_ENTRIES, tick_shift=SUSPECT_TICK_SHIFT):
         self.size = entries
+        self.window_min = WINDOW_TICKS << tick_shift
+        self.window_max = (WINDOW_TICKS + 1) << tick_shift
         self.entries = []
         self.overflow = 0
         self.deletions = 0
         self.ambiguous = 0
 
     def _expire(self, cycle):
-        self.entries = [entry for entry in self.entries if cycle - entry.first < WINDOW_MAX]
+        self.entries = [entry for entry in self.entries if cycle - entry.first < self.window_max]
 
     def _sure_live(self, entry, cycle):
-        return cycle - entry.first < WINDOW_MIN
+        return cycle - entry.first < self.window_min
 
     def error(self, cycle, set_index, way):
         """A correctable error on an entry: "count", "delete", "overflow" or "either"."""
@@ -219,7 +224,7 @@ class SliceMaintenance:
     def __init__(self, build):
         self.build = build
         self.map = DeletionMap(build.ways)
-        self.suspect = SuspectTable()
+        self.suspect = SuspectTable(tick_shift=build.suspect_tick_shift)
         self.commands = []
         self.waiting = 0
         self.fatal_pending = set()
