@@ -220,8 +220,9 @@ def expected_seconds(test, build, times):
     if seconds is None and "cost" in test.options:
         seconds = float(test.options["cost"])
     if seconds is None:
-        # The slow tests of the list run for about an eighth of their time-outs
-        seconds = int(test.options.get("timeout", DEFAULT_TIMEOUT)) / 8
+        # A test without a cost runs for about a thirtieth of its time-out, well below the costs
+        # that the long tests carry, so that these start first on a clean tree
+        seconds = int(test.options.get("timeout", DEFAULT_TIMEOUT)) / 30
     if build is not None:
         seconds += times.get(build_name(build), 0.0)
     return seconds
