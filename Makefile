@@ -60,8 +60,12 @@ elab-build-%: check-build-%
 	  || { cat $(BUILD_DIR)/elab/kls_llc_$*.log; exit 1; }
 
 # Tests
+# TEST_REUSE names an output folder (build/coverage) whose passing runs of the same tests on this
+# tree count for make test, so that CI runs the unit testbenches under Verilator once.
+TEST_REUSE ?=
+
 test:
-	@python3 dv/run_tests.py --jobs $(JOBS)
+	@python3 dv/run_tests.py --jobs $(JOBS) $(if $(TEST_REUSE),--reuse $(TEST_REUSE))
 
 # Line, branch and cover-point coverage of the small build under Verilator
 # Each run writes its own coverage file, because every run starts in the top folder.

@@ -41,6 +41,11 @@ OUT_DIR = ROOT / "build"
 MAKE_VARS = []
 
 
+def results_file():
+    """Verdict of each test at the last run here, with what it ran on, for --reuse."""
+    return OUT_DIR / "test-results.tsv"
+
+
 def times_file():
     """Seconds each test and shared build took at its last run here, for the order of the next run."""
     return OUT_DIR / "test-times.tsv"
@@ -165,6 +170,50 @@ def run_command(command, log, timeout):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+
+
+def source_digest():
+    """Digest of the files that the tests read, so that a recorded pass is only reused on the same tree."""
+    digest = hashlib.sha1()
+    paths = [ROOT / "Makefile"] + sorted(path for folder in ("rtl", "dv", "syn", "tools")
+                                         for path in (ROOT / folder).rglob("*")
+                                         if path.is_file() and "__pycache__" not in path.parts)
+    for path in paths:
+        digest.update(str(path.relative_to(ROOT)).encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def run_key(test):
+    """What a test runs: a pass of another list's test with the same key counts for it."""
+    return "\0".join([test.kind, test.files, test.top, str(test.seed), test.options.get("module", ""),
+                      test.options.get("testcase", "")])
+
+
+def write_results(path, results, digest):
+    lines = [f"{result.test.name}\t{run_key(result.test).replace(chr(0), ' ')}\t{shlex.join(MAKE_VARS)}\t"
+             f"{digest}\t{'pass' if result.passed else 'fail'}\t{result.seconds:.1f}\n" for result in results]
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("".join(lines))
+
+
+def read_reusable(folder, digest):
+    """Passing runs of another output folder on this tree, by test name, with their seconds.
+
+    A run counts only if it had this run's make variables and, beside them, only coverage's."""
+    reusable = {}
+    path = folder / "test-results.tsv"
+    if not path.is_file():
+        return reusable
+    own = set(MAKE_VARS)
+    for line in path.read_text().splitlines():
+        cells = line.split("\t")
+        if len(cells) != 6 or cells[3] != digest or cells[4] != "pass":
+            continue
+        settings = set(shlex.split(cells[2]))
+        if own - settings or any(not setting.startswith("VERILATOR_COVERAGE=") for setting in settings - own):
+            continue
+        reusable[cells[0]] = (cells[1], float(cells[5]))
+    return reusable
 
 
 def build_key(test):
@@ -318,6 +367,9 @@ def main():
     parser.add_argument("--out", type=Path, default=ROOT / "build", help="folder under the tree for builds and logs")
     parser.add_argument("--make-var", action="append", default=[], metavar="NAME=VALUE",
                         help="make variable for every build and test, may repeat")
+    parser.add_argument("--reuse", type=Path, metavar="FOLDER",
+                        help="take the passing runs of another output folder (make coverage's) on this tree "
+                             "for the tests that run the same")
     args = parser.parse_args()
 
     global OUT_DIR
@@ -346,12 +398,31 @@ def main():
     make = shutil.which("make") or "make"
     total = len(tests)
     results = []
-    builds = plan_builds(tests)
+    digest = source_digest()
+
+    # Count the passing runs of the same tests in another folder, and run the others
+    reused = []
+    if args.reuse:
+        folder = args.reuse.resolve()
+        reusable = read_reusable(folder, digest)
+        for test in tests:
+            recorded = reusable.get(test.name)
+            if recorded and recorded[0] == run_key(test).replace(chr(0), " "):
+                log = folder / "test" / test.name / "run.log"
+                reused.append(Result(test, True, "", recorded[1], log))
+        print(f"{len(reused)} tests passed in {args.reuse} on this tree and are not run again", flush=True)
+        for result in reused:
+            results.append(result)
+            print(f"[{len(results)}/{total}] {result.test.name} ... PASS (run by {args.reuse},"
+                  f" {result.seconds:.1f} s)", flush=True)
+    done = {result.test.name for result in reused}
+    tests_to_run = [test for test in tests if test.name not in done]
+    builds = plan_builds(tests_to_run)
     times = read_times(times_file())
 
     # Start the longest tests first, so that the last to finish are short ones
-    order = sorted(tests, key=lambda test: -expected_seconds(test, builds.get(build_key(test)), times))
-    print(f"running {total} tests on {args.jobs} jobs, {len(builds)} shared builds", flush=True)
+    order = sorted(tests_to_run, key=lambda test: -expected_seconds(test, builds.get(build_key(test)), times))
+    print(f"running {len(order)} tests on {args.jobs} jobs, {len(builds)} shared builds", flush=True)
     start = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         futures = [pool.submit(guarded, run_test, test, make, builds.get(build_key(test))) for test in order]
@@ -370,7 +441,7 @@ def main():
     # Record this run's times for the next order, over what other runs wrote meanwhile
     times = read_times(times_file())
     for result in results:
-        if result.seconds > 0:
+        if result.seconds > 0 and result.test.name not in done:
             times[result.test.name] = result.seconds
     for build in builds.values():
         if build.done and build.passed:
@@ -379,10 +450,15 @@ def main():
         write_times(times_file(), times)
     except OSError as error:
         print(f"warning: test times not recorded ({error})")
+    try:
+        write_results(results_file(), [result for result in results if result.test.name not in done], digest)
+    except OSError as error:
+        print(f"warning: test results not recorded ({error})")
 
-    slowest = sorted(results, key=lambda result: -result.seconds)[:10]
+    ran = [result for result in results if result.test.name not in done]
+    slowest = sorted(ran, key=lambda result: -result.seconds)[:10]
     print("slowest tests: " + ", ".join(f"{result.test.name} {result.seconds:.0f} s" for result in slowest))
-    print(f"wall clock {wall:.0f} s for {total} tests on {args.jobs} jobs")
+    print(f"wall clock {wall:.0f} s for {len(order)} tests on {args.jobs} jobs")
 
     results.sort(key=lambda result: tests.index(result.test))
     passed = [result for result in results if result.passed]
