@@ -412,7 +412,9 @@ Long tests
 ----------
 
 The tests below run longest.
-Their sizes are those of ``dv/tests``, and none of them changes a figure of the product: the fairness window stays 20,000 cycles and the suspect table's window stays 2^20 cycles.
+Their sizes are those of ``dv/tests``, and none of them changes a figure of the product: the fairness window stays 20,000 cycles, and both builds keep the suspect table's window of 2^20 cycles.
+Only ``top_suspect_window`` runs on a harness of its own, ``kls_tb_small_window``, which sets the configuration field ``suspect_tick_shift`` to 8 instead of 16, so the window lasts 16 to 17 ticks of 256 cycles.
+The unit testbench ``front_suspect`` checks both ends of the shipped window of 2^20 to 2^20 + 2^16 - 1 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -443,7 +445,7 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
      - 48 lines, 5,000 cycles
    * - ``top_suspect_window``
      - two corrected errors of one entry, then a third after the suspect table's window, which must not delete it
-     - 2^20 + 2^16 idle cycles with the port monitors stopped
+     - idles with the port monitors stopped until 5,352 cycles after the first error (the longest window of the harness, 4,352 cycles, and 1,000 more)
    * - ``top_targets``
      - the throughput, latency, bandwidth and fairness targets of the README
      - fairness over 20,000 cycles
@@ -451,8 +453,8 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
      - the isolation target, a replayed trace alone and beside three streaming partitions
      - one trace, replayed twice
 
-Coverage runs and run time
---------------------------
+Coverage runs
+-------------
 
 ``make coverage`` runs every unit testbench that ``make test`` runs under Verilator, and the top-level tests listed in ``dv/coverage.list``.
 They were chosen from coverage runs of 33 of the small build's top-level tests, for the cover points and lines that each one hits alone, against its run time.
@@ -484,8 +486,55 @@ These figures were taken on a shared eight-core machine whose load average staye
 They were measured on 46 runs, before ``top_forwarding_entry`` joined the list.
 A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list, and the coverage figures of the README come from that run.
 
-The runs are independent and each uses one core, so on two cores ``make coverage`` takes about half its processor time, 42 minutes by this measurement, and less on an idle machine.
-On eight idle cores it is bound by the shared build and the longest run rather than by the processor time.
-``.ci/run`` runs ``make coverage`` after ``make test``.
-``make test`` took 724 s on eight jobs in a CI run, so it needs at most 97 minutes of processor time, and at most about 48 minutes on two cores.
-The time of ``make mutants`` was not measured with this list, so the two-hour limit on two cores is an estimate without it.
+Run time in CI
+--------------
+
+``.ci/run`` runs lint and elaboration, then ``make mutants``, ``make coverage``, ``make test`` and ``make formal``, one after another.
+It aims at half an hour on eight cores and must finish within two hours on two.
+Every stage spreads its runs over ``JOBS`` jobs, the number of cores, and lint and elaboration run their units side by side.
+
+The test runner starts the longest runs first.
+It takes the seconds that a test took at its last run into the same output folder (``build/test-times.tsv`` for ``make test``), else the test's ``cost`` option, else a thirtieth of its time-out.
+A clean clone has no recorded times, so every test of ``dv/tests.list`` that runs for more than about a minute carries a ``cost``, and so does ``top_random_backpressure`` in ``dv/coverage.list``.
+The costs are the seconds of one run on a loaded machine, and only their order matters.
+
+``make coverage`` runs 23 unit testbenches under Verilator that ``make test`` also runs, with the same testbench, seed and checks and only the coverage counters added.
+In CI, ``make test TEST_REUSE=build/coverage`` counts a passing run of ``make coverage`` for the test of the same name when it ran the same kind, file list, top, seed, module and test cases on the same sources (a digest of ``Makefile``, ``rtl``, ``dv``, ``syn`` and ``tools``).
+Such a test is reported as passed with the output folder that ran it, and the others run as usual, so the count of ``make test`` stays the same.
+The top-level tests of ``make coverage`` run on Verilator and those of ``make test`` on the simulator, whose four-state checks Verilator does not make, so those runs are not shared.
+
+``top_suspect_window`` took 503 s in a CI run on a clean clone, nearly all of it spent idling through the window of 2^20 cycles.
+On its own harness (see Long tests) it took 20 s.
+The random tests keep their lengths, because no coverage was measured at any shorter length.
+
+The figures below were measured on this tree on the shared eight-core machine while other jobs held its load average between 25 and 45, so every time is longer than on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Measured
+     - Command
+   * - Lint
+     - 323 s, units one after another
+     - ``make lint``
+   * - Elaboration
+     - 11 s
+     - ``make elab``
+   * - Mutants
+     - 256 s on three jobs for the 51 rows and their 19 clean runs, 645 s of processor time. 49 rows were killed, and the two waived rows survived.
+     - ``python3 dv/mutants/run.py`` with the units of ``MUTANT_UNITS`` and ``--jobs 3``
+   * - Tests
+     - 126 tests in two runs on two and three jobs. 122 passed and the four known issues failed. The test times add up to 6,775 s and their processor time to 4,190 s.
+     - ``python3 dv/run_tests.py``
+   * - Formal
+     - 99 s on one job, of which ``err_queue`` and ``wdrr`` took 31 s and 37 s
+     - ``make formal JOBS=1``
+   * - Coverage
+     - not measured on this tree, see above for the figures of earlier runs
+     - ``make coverage``
+
+On two cores the tests would take about 2,700 s if each took as long as in these runs, and about 1,600 s if they took the processor time that they used here, without the 23 unit testbenches that ``make coverage`` runs first.
+With coverage at half its 83 minutes of processor time, lint at 323 s, the proofs at 99 s and the mutants at about six minutes, CI on two cores is estimated at 85 to 105 minutes, within the two-hour limit.
+That is an estimate from the recorded times, not a run on a two-core machine, and the time that ``.ci/run`` takes to install its packages was not measured.
+On eight cores the tests of these runs would take 867 s if scheduled longest first, and the CI time on eight idle cores was not measured after these changes, so the half-hour aim is not shown to be met.
