@@ -71,7 +71,7 @@ make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs and coverage.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants, coverage, test and the formal proofs. It runs `make test TEST_REUSE=build/coverage`, which counts the passing coverage runs of the unit testbenches that `make test` would run the same way on the same sources instead of running them again (`doc/testplan.rst`, Run time in CI).
 
 ## Measured results
 
@@ -95,6 +95,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
 | Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
+| Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
@@ -164,5 +165,5 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
 - The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
 - Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
-- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). That is over the half-hour aim, and the two-hour limit on a two-core machine is not shown to hold.
-- `make test` runs over the ten-minute aim (1,041 s on eight jobs). The slowest are `top_suspect_window` (503 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
+- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). Since then the suspect window test runs on a harness with a short window, the long tests start first on a clean clone, and CI runs the unit testbenches under Verilator once. CI was not run again on an idle machine, so the half-hour aim on eight cores is not shown to be met, and the two-hour limit on two cores rests on an estimate from the run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI).
+- `make test` ran over the ten-minute aim (1,041 s on eight jobs) in that CI run. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
