@@ -484,7 +484,7 @@ Of the long tests above, only ``top_random_backpressure`` runs under coverage, b
 
 These figures were taken on a shared eight-core machine whose load average stayed between 40 and 60 during the run, so every wall time in the table is several times what the same run takes on an idle machine, and the processor time is inflated too.
 They were measured on 46 runs, before ``top_forwarding_entry`` joined the list.
-A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list, and the coverage figures of the README come from that run.
+A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list. The coverage figures of the README come from the run of ``make coverage JOBS=3`` in the table of Run time in CI below.
 
 Run time in CI
 --------------
@@ -516,8 +516,8 @@ The figures below were measured on this tree on the shared eight-core machine wh
      - Measured
      - Command
    * - Lint
-     - 323 s, units one after another
-     - ``make lint``
+     - 323 s with the units one after another, 153 s with three at a time
+     - ``make lint``, ``make -j3 --output-sync=target lint``
    * - Elaboration
      - 11 s
      - ``make elab``
@@ -531,10 +531,11 @@ The figures below were measured on this tree on the shared eight-core machine wh
      - 99 s on one job, of which ``err_queue`` and ``wdrr`` took 31 s and 37 s
      - ``make formal JOBS=1``
    * - Coverage
-     - not measured on this tree, see above for the figures of earlier runs
-     - ``make coverage``
+     - 1,699 s on three jobs for the 49 runs and their shared build (96 s), 3,802 s of processor time. 48 runs passed and ``top_full_maint_queue`` failed as a known issue. The 23 unit testbenches took 1,112 s of it.
+     - ``make coverage JOBS=3``
 
-On two cores the tests would take about 2,700 s if each took as long as in these runs, and about 1,600 s if they took the processor time that they used here, without the 23 unit testbenches that ``make coverage`` runs first.
-With coverage at half its 83 minutes of processor time, lint at 323 s, the proofs at 99 s and the mutants at about six minutes, CI on two cores is estimated at 85 to 105 minutes, within the two-hour limit.
+On two cores the tests would take about 2,860 s if each took as long as in these runs, and about 1,730 s if they took the processor time that they used here, without the 23 unit testbenches that ``make coverage`` runs first.
+Coverage would take between half its processor time (1,900 s) and one and a half times its wall time on three jobs (2,550 s), the mutants about six minutes, lint at most 323 s and the proofs at most 99 s.
+CI on two cores is therefore estimated at 70 to 105 minutes, within the two-hour limit.
 That is an estimate from the recorded times, not a run on a two-core machine, and the time that ``.ci/run`` takes to install its packages was not measured.
 On eight cores the tests of these runs would take 867 s if scheduled longest first, and the CI time on eight idle cores was not measured after these changes, so the half-hour aim is not shown to be met.

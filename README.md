@@ -92,8 +92,8 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
-| Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
-| Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
+| Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,230 of 3,245) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,137 of 1,149) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
