@@ -86,15 +86,16 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | AXI read bandwidth on streaming misses, victims modified in a core that acks with data | at least 90% | 100% | `make test` (`top_targets_victims`) |
 | AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 93.0% (92.8% with the same limits and no flood) | `make test` (`top_targets_flood`) |
 | Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
-| Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice | `make test` |
+| Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice, also for probes sent 16 cycles after the EvCommit of a boosted probe | `make test` (`top_targets`) |
+| Shares with partition 0 backlogged at weight 8 and fifteen partitions at weight 1 each sending a request every 17 cycles (full build, ingress unit testbench) | each within 3% of its weighted max-min share (34.78% and 4.35%) | 34.78% for partition 0, 4.35% for each of the others (6,956 and 869 or 870 of 20,000 admissions in 20,000 cycles) | `make test` (`front_wdrr_share`) |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | I/O read bandwidth, back-to-back IoReads that hit, one slice | reported only; the specification's limit is one `IoRspData` beat every cycle | 1.000 (2000 beats in 2000 cycles) | `make test` (`top_review3_io_flood`) |
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
-| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.14 cycles (+8.2%), met with the contract below | `make test` (`top_isolation`) |
-| Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,230 of 3,245) | `make coverage` |
-| Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,137 of 1,149) | `make coverage` |
-| Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
+| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.19 cycles (+8.5%), met with the contract below | `make test` (`top_isolation`) |
+| Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
+| Cover points of `doc/testplan.rst` | every one hit | 82 of 88 at the last full run, with 6 listed known misses, of which 5 have since got tests and 1 is unreachable (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
 
@@ -118,7 +119,7 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 | Data sent to CompAck (ring delay of one cycle each way) | 7.0 |
 | CompAck to retirement | 2.0 |
 
-Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.13 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.46 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
+Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.16 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.50 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
 The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the fixes of the error queue, the suspect table, the I/O response unit and uncorrectable held entries were merged. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
 
@@ -143,9 +144,10 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The full-build timing was measured before the fixes of the error queue, the suspect table (up to three reports a cycle), the I/O response unit and uncorrectable held entries were merged, and `make synth` was not run on this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
-- A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it), but no test reaches a deletion lookup whose way another tracker holds.
+- A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it). `top_delete_held_way` deletes the way of a line that a ReadUnique waiting for its CompAck or a WriteBack waiting for its pulled data holds, and measures the same for hits to other sets. The ports do not show whether such a deletion looked the way up before it slept, because a deletion's lookup reports no EvCommit.
 - `top_full_maint_queue` fails (a listed known issue). Twelve uncorrectable tag entries of slice 0 are reported while the maintenance tracker runs a deletion that waits for a held snoop. Once the snoop is released, only the entries in sets 704 to 707 are deleted, and the other eight get no EvDeleted within 5,000 cycles. Their deletion requests appear to be dropped while the maintenance queue is full, and no later report queues them again once no operation reads the sets.
 - `top_ecc_many_sets` fails (a listed known issue). Six uncorrectable tag entries in six sets of slice 0 are read at once. The entries in sets 640 to 644 are deleted, each with one EvDeleted, but the entry in set 645 gets no EvDeleted within 3,500 cycles, although it is reported as `ErrTagFatal` twice. Its deletion request is lost, and no later report queues it again once no operation reads the set. The cause was not traced into the maintenance unit.
+- `top_delete_fill_fatal` fails (a listed known issue). A deletion of way 3 of set 680 waits for a miss whose fill finds way 0 of the set uncorrectable, after four suspect-table deletions have filled the maintenance queue and six entries of sets 688 to 693 have turned uncorrectable. Nothing hangs: the miss completes, and way 3 and the four suspect entries are deleted once each. The seven uncorrectable entries get no EvDeleted within 4,000 cycles of the end of the hold, so their deletion requests are lost, as in `top_full_maint_queue`.
 - When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all eleven sources.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
@@ -155,15 +157,16 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
-- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree: with it, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles.
-- Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750), `kls_regs` (640) and `kls_core` (610). They are not split yet.
-- The assertions of the combinational units `kls_stash`, `kls_dir_decide` and `kls_tag_hazard` check only rules that hold for every input, because their inputs come from unreset state that Verilator starts at random values. Rules about their inputs, such as at most one hit way or at most one pending write of a line, are not checked there.
-- `kls_tracker_order` and `kls_tracker_wb` still write out their own lowest-set-bit function instead of using the library encoder `kls_first_set`.
+- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree. With it, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles, the case of `top_dbuf_review_fill_poison`. It also failed `top_random_backpressure` on two Evicts of one pooled line. The reference model bound the commit that empties a pool vector to the first open Evict of the partition instead of the last, which the outcome rules make the one that emptied it, and so flagged a correct order. The model is corrected, and `top_dbuf_review_pool_evicts` sends such Evicts back to back under backpressure.
+- Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
 - The `pnr` target is not written yet, so the layout is not measured.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
-- The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
-- The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
-- Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
+- The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order, the directory decision and the idle partition's first grant in the small build, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
+- No upper bound is proved on the wait of a request whose queue was empty for fewer than 16 cycles. In the small build at weights 4:2:1:1 such a request can go 16 cycles without a grant (`wdrr_short_reach`). PDR gave no answer within 600 s for a bound of 40 cycles, and BMC from reset stalls after about 24 cycles.
+- In the full build an idle partition's first request is picked within 24 cycles, which exceeds the 16 of the requirement when more than seven other partitions are boosted in the same cycles. That bound is checked by an assertion in simulation and is not proved.
+- The boost after 8 cycles of an idle partition in debt is reached by the formal jobs only. In `front_wdrr_share` the paced partitions are backlogged after their first request, and the chained probes of `top_targets` cannot show at the ports whether partition 3 was in debt.
+- One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
+- The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
 - A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). Since then the suspect window test runs on a harness with a short window, the long tests start first on a clean clone, and CI runs the unit testbenches under Verilator once. CI was not run again on an idle machine, so the half-hour aim on eight cores is not shown to be met, and the two-hour limit on two cores rests on an estimate from the run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI).
 - `make test` ran over the ten-minute aim (1,041 s on eight jobs) in that CI run. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
