@@ -516,6 +516,7 @@ The top-level tests of ``make coverage`` run on Verilator and those of ``make te
 
 ``top_suspect_window`` took 503 s in a CI run on a clean clone, nearly all of it spent idling through the window of 2^20 cycles.
 On its own harness (see Long tests) it took 20 s.
+``top_suspect_late_third`` still idles through the full window on the build's harness, because its third error falls about 200 cycles before 2^20 cycles, and it took 222 s on two jobs, so it carries a ``cost``.
 The random tests keep their lengths, because no coverage was measured at any shorter length.
 
 The figures below were measured on this tree on the shared eight-core machine while other jobs held its load average between 25 and 45, so every time is longer than on an idle machine.
