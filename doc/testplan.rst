@@ -495,7 +495,7 @@ Of the long tests above, only ``top_random_backpressure`` runs under coverage, b
 
 These figures were taken on a shared eight-core machine whose load average stayed between 40 and 60 during the run, so every wall time in the table is several times what the same run takes on an idle machine, and the processor time is inflated too.
 They were measured on 46 runs, before ``top_forwarding_entry`` joined the list.
-A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list. The coverage figures of the README come from the run of ``make coverage JOBS=3`` in the table of Run time in CI below.
+A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list, and the coverage figures of the README come from that run. The run of ``make coverage JOBS=3`` in the table of Run time in CI below, on a later tree without the newest top-level tests, gave 99.5% of lines (3,230 of 3,245), 99.0% of branches (1,137 of 1,149) and 82 of 88 cover points with the six known misses of that tree.
 
 Run time in CI
 --------------
