@@ -72,7 +72,7 @@ make synth    # full-build synthesis (outside CI)
 make pnr      # layout of the listed units, with an equivalence proof of each (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs and coverage.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants, coverage, test and the formal proofs. It runs `make test TEST_REUSE=build/coverage`, which counts the passing coverage runs of the unit testbenches that `make test` would run the same way on the same sources instead of running them again (`doc/testplan.rst`, Run time in CI).
 
 ## Measured results
 
@@ -97,6 +97,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
 | Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88 at the last full run, with 6 listed known misses, of which 5 have since got tests and 1 is unreachable (see Known issues) | `make coverage` |
+| Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
 | Unit layouts at 320 MHz, slow and fast corners (four units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +921.4 ps, worst hold slack +33.7 ps | `make pnr` |
 
@@ -188,5 +189,5 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The boost after 8 cycles of an idle partition in debt is reached by the formal jobs only. In `front_wdrr_share` the paced partitions are backlogged after their first request, and the chained probes of `top_targets` cannot show at the ports whether partition 3 was in debt.
 - One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
 - The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
-- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). That is over the half-hour aim, and the two-hour limit on a two-core machine is not shown to hold.
-- `make test` runs over the ten-minute aim (1,041 s on eight jobs). The slowest are `top_suspect_window` (503 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
+- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). Since then the suspect window test runs on a harness with a short window, the long tests start first on a clean clone, and CI runs the unit testbenches under Verilator once. CI was not run again on an idle machine, so the half-hour aim on eight cores is not shown to be met, and the two-hour limit on two cores rests on an estimate from the run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI).
+- `make test` ran over the ten-minute aim (1,041 s on eight jobs) in that CI run. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
