@@ -455,8 +455,8 @@ The unit testbench ``front_suspect`` checks both ends of the shipped window of 2
      - two corrected errors of one entry, then a third after the suspect table's window, which must not delete it
      - idles with the port monitors stopped until 5,352 cycles after the first error (the longest window of the harness, 4,352 cycles, and 1,000 more)
    * - ``top_suspect_late_third``
-     - a third corrected error about 200 cycles before 2^20 cycles from the first, while the maintenance tracker is busy and six other deletions fill its queue, which must still delete the entry once
-     - about 2^20 + 2^16 idle cycles with the port monitors stopped, in two stretches
+     - a third corrected error about 200 cycles before the window of the harness ends, while the maintenance tracker is busy and six other deletions fill its queue, which must still delete the entry once
+     - idles with the port monitors stopped until 2,000 cycles after the longest window of the harness (4,352 cycles)
    * - ``top_targets``
      - the throughput, latency, bandwidth and fairness targets of the README
      - fairness over 20,000 cycles
@@ -516,7 +516,7 @@ The top-level tests of ``make coverage`` run on Verilator and those of ``make te
 
 ``top_suspect_window`` took 503 s in a CI run on a clean clone, nearly all of it spent idling through the window of 2^20 cycles.
 On its own harness (see Long tests) it took 20 s.
-``top_suspect_late_third`` still idles through the full window on the build's harness, because its third error falls about 200 cycles before 2^20 cycles, and it took 222 s on two jobs, so it carries a ``cost``.
+``top_suspect_late_third`` runs on the same harness and took 9 s, where it took 222 s on the build's harness.
 The random tests keep their lengths, because no coverage was measured at any shorter length.
 
 The figures below were measured on this tree on the shared eight-core machine while other jobs held its load average between 25 and 45, so every time is longer than on an idle machine.

@@ -13,7 +13,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from env import Ack, CoreOp, Err, EventKind, line_in  # noqa: E402
 from env.inject import flip_tag  # noqa: E402
 from env.streams import Stream, prepare_shared  # noqa: E402
-from kls_model.maintenance import OP_DELETE, WINDOW_MAX, WINDOW_MIN  # noqa: E402
+from kls_model.maintenance import OP_DELETE  # noqa: E402
 from test_deletion import (check_deleted_way_unused, check_suspects, events, hit_for_tag_error, idle,  # noqa: E402
                            inject, model, place_of, settle, start, suspect_entries, wait_error)
 from test_review3 import error_log, errors_at, place_lines  # noqa: E402
@@ -216,11 +216,11 @@ async def third_error_late_in_window_behind_busy_tracker(dut):
     held snoop channel keeps in the slice. The target entry takes its first two corrected errors,
     then six other entries take three each, so their deletions fill the maintenance queue and
     the target's request must stay in the suspect table. The cache idles until the third error
-    of the target lands WINDOW_MIN - 200 cycles after its first, and then until every window
+    of the target lands 200 cycles before the shortest window ends, and then until every window
     has passed. Eight new corrected errors then need table entries. Once the snoop is released,
     the target and the six others must each be deleted exactly once within 4000 cycles, each
-    with one ErrSuspectDelete. The test idles about 2^20 + 2^16 cycles with the port monitors
-    stopped, as the window case of the suspect tests does.
+    with one ErrSuspectDelete. It runs on the harness with the short suspect tick, whose window
+    the model takes from the build.
     """
     env = await start(dut, 703, "late_third_error")
     owned = line_in(0, 720, 0)
@@ -255,20 +255,24 @@ async def third_error_late_in_window_behind_busy_tracker(dut):
                  first, filler_places, env.cycle)
 
     # Land the third error in the last cycles of the window
-    await idle(env, first + WINDOW_MIN - 200 - env.cycle)
+    suspect = model(env).maint.slices[0].suspect
+    window_min, window_max = suspect.window_min, suspect.window_max
+    env.check(first + window_min - 200 > env.cycle, f"the queue was filled only at cycle {env.cycle}, too late for a "
+                                                    f"window of {window_min} cycles from cycle {first}")
+    await idle(env, first + window_min - 200 - env.cycle)
     await corrected_errors(env, target, cores=(3,))
     await env.until(lambda: len(errors_at(env, Err.TAG_CORRECTED, *target_place)) >= 3, 200,
                     "the target's third report")
     third = errors_at(env, Err.TAG_CORRECTED, *target_place)[-1].cycle
-    env.log.info("third error of the target at cycle %d, %d cycles after its first, %d before WINDOW_MIN",
-                 third, third - first, first + WINDOW_MIN - third)
-    env.check(third - first < WINDOW_MIN, f"the third error came {third - first} cycles after the first, outside "
+    env.log.info("third error of the target at cycle %d, %d cycles after its first, %d before the window's end",
+                 third, third - first, first + window_min - third)
+    env.check(third - first < window_min, f"the third error came {third - first} cycles after the first, outside "
                                           "the window")
     await settle(env)
     env.log.info("suspect table after the third error: %s", await suspect_entries(env, 0))
 
     # Pass every window while the tracker stays busy, then ask for table entries
-    await idle(env, first + WINDOW_MAX + 2000 - env.cycle)
+    await idle(env, first + window_max + 2000 - env.cycle)
     env.log.info("suspect table after every window: %s", await suspect_entries(env, 0))
     for number, line in enumerate(fresh):
         model(env).expect_error(Err.TAG_CORRECTED)
