@@ -89,6 +89,25 @@ module kls_io_rsp #(
   assign pick_onehot = later_found ? later_onehot : any_onehot;
   assign pick_trk    = later_found ? later_trk : any_trk;
 
+  // Mark the trackers above each possible pick
+  // The bits above the lowest set bit are a prefix OR of the candidates, built beside the
+  // encoders, so the rotating pointer does not wait for the pick.
+  trk_vec_t later_above;
+  trk_vec_t any_above;
+
+  always_comb begin
+    trk_vec_t later_seen;
+    trk_vec_t any_seen;
+    later_seen = candidates & after_q;
+    any_seen   = candidates;
+    for (int shift = 1; shift < Trackers; shift = shift * 2) begin
+      later_seen = later_seen | (later_seen << shift);
+      any_seen   = any_seen | (any_seen << shift);
+    end
+    later_above = later_seen << 1;
+    any_above   = any_seen << 1;
+  end
+
   // Take the kind from the picked tracker
   // A tracker offers one message at a time, and the order below only settles an overlap.
   kls_pkg::io_rsp_e pick_kind;
@@ -119,7 +138,7 @@ module kls_io_rsp #(
         trk_q   <= pick_trk;
         txn_q   <= txn_i[pick_trk];
         beat_q  <= '0;
-        after_q <= ~((pick_onehot << 1) - trk_vec_t'(1));
+        after_q <= later_found ? later_above : any_above;
       end
     end else if (transfer) begin
       beat_q <= beat_q + 2'd1;
