@@ -261,12 +261,21 @@ module kls_core #(
       report.pass == kls_pkg::PassFill;
   assign maint_retired = retire_valid && retire_trk == trk_t'(MaintTracker);
 
-  // Delete an uncorrectable tag entry ahead of a suspect, which waits
-  logic fatal_delete;
-  logic del_ready;
-
-  assign fatal_delete = tag_error_valid_o && tag_error_o == kls_pkg::ErrTagFatal;
-  assign suspect_ready_o = del_ready && !fatal_delete;
+  // Isolated entries whose holder retires, and the tracker that retires
+  logic maint_retry;
+  logic isolate_valid;
+  set_t isolate_set;
+  way_t isolate_way;
+  logic pending_valid;
+  trk_t pending_trk;
+  set_t pending_set;
+  way_t pending_way;
+  logic pending_take;
+  logic keep_valid;
+  trk_t keep_trk;
+  logic retire_hold;
+  set_t retire_set;
+  way_t retire_way;
 
   kls_maint #(
       .Cfg         (Cfg),
@@ -280,11 +289,17 @@ module kls_core #(
       .cmd_ready_o       (maint_cmd_ready_o),
       .done_valid_o      (maint_done_valid_o),
       .done_data_o       (maint_done_data_o),
-      .del_valid_i       (fatal_delete || suspect_valid_i),
-      .del_set_i         (fatal_delete ? error_set_o : suspect_set_i),
-      .del_way_i         (fatal_delete ? tag_error_way_o : suspect_way_i),
-      .del_suspect_i     (!fatal_delete),
-      .del_ready_o       (del_ready),
+      .suspect_valid_i   (suspect_valid_i),
+      .suspect_set_i     (suspect_set_i),
+      .suspect_way_i     (suspect_way_i),
+      .suspect_ready_o   (suspect_ready_o),
+      .pending_valid_i   (pending_valid),
+      .pending_trk_i     (pending_trk),
+      .pending_set_i     (pending_set),
+      .pending_way_i     (pending_way),
+      .pending_take_o    (pending_take),
+      .keep_valid_o      (keep_valid),
+      .keep_trk_o        (keep_trk),
       .suspect_done_o    (suspect_done_o),
       .suspect_set_o     (suspect_done_set_o),
       .suspect_way_o     (suspect_done_way_o),
@@ -301,6 +316,7 @@ module kls_core #(
       .result_map_fatal_i(maint_map_fatal),
       .result_held_i     (maint_held),
       .result_deleted_i  (maint_deleted),
+      .result_retry_i    (maint_retry),
       .holder_set_o      (holder_set),
       .holder_way_o      (holder_way),
       .holder_valid_i    (holder_valid),
@@ -345,6 +361,19 @@ module kls_core #(
       .holder_addr_o      (holder_addr),
       .holder_part_o      (holder_part),
       .holders_o          (holders),
+      .isolate_valid_i    (isolate_valid),
+      .isolate_set_i      (isolate_set),
+      .isolate_way_i      (isolate_way),
+      .pending_valid_o    (pending_valid),
+      .pending_trk_o      (pending_trk),
+      .pending_set_o      (pending_set),
+      .pending_way_o      (pending_way),
+      .pending_take_i     (pending_take),
+      .keep_valid_i       (keep_valid),
+      .keep_trk_i         (keep_trk),
+      .retire_hold_o      (retire_hold),
+      .retire_set_o       (retire_set),
+      .retire_way_o       (retire_way),
       .retire_hold_valid_i(scrub_hold_valid),
       .retire_hold_trk_i  (scrub_hold_trk),
       .issue_valid_o      (issue_valid),
@@ -446,6 +475,13 @@ module kls_core #(
       .maint_map_fatal_o (maint_map_fatal),
       .maint_held_o      (maint_held),
       .maint_deleted_o   (maint_deleted),
+      .maint_retry_o     (maint_retry),
+      .isolate_valid_o   (isolate_valid),
+      .isolate_set_o     (isolate_set),
+      .isolate_way_o     (isolate_way),
+      .retire_hold_i     (retire_hold),
+      .retire_set_i      (retire_set),
+      .retire_way_i      (retire_way),
       .evict_valid_o     (evict_valid),
       .evict_set_o       (evict_set),
       .evict_ways_o      (evict_ways),

@@ -35,6 +35,8 @@
     logic ack_data; \
     logic first; \
     logic hint; \
+    logic isolated; \
+    logic discard; \
     line_state_t line_state; \
   } issue_t; \
   typedef struct packed { \

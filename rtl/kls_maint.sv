@@ -19,12 +19,20 @@ module kls_maint #(
     output logic                       done_valid_o,
     output logic                [63:0] done_data_o,
 
-    // Deletions requested inside the slice, answered by no response
-    input  logic                del_valid_i,
-    input  logic [SetWidth-1:0] del_set_i,
-    input  logic [WayWidth-1:0] del_way_i,
-    input  logic                del_suspect_i,
-    output logic                del_ready_o,
+    // Deletions of the suspect table, held there until taken
+    input  logic                suspect_valid_i,
+    input  logic [SetWidth-1:0] suspect_set_i,
+    input  logic [WayWidth-1:0] suspect_way_i,
+    output logic                suspect_ready_o,
+
+    // Retired holders of isolated entries, and the one whose record a deletion uses
+    input  logic                                   pending_valid_i,
+    input  logic [kls_pkg::tracker_width(Cfg)-1:0] pending_trk_i,
+    input  logic [                   SetWidth-1:0] pending_set_i,
+    input  logic [                   WayWidth-1:0] pending_way_i,
+    output logic                                   pending_take_o,
+    output logic                                   keep_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] keep_trk_o,
 
     // Deletions of the suspect table, reported as they complete
     output logic                suspect_done_o,
@@ -47,6 +55,7 @@ module kls_maint #(
     input  logic                       result_map_fatal_i,
     input  logic                       result_held_i,
     input  logic                       result_deleted_i,
+    input  logic                       result_retry_i,
 
     // Tracker that holds the way of the command
     output logic [                     SetWidth-1:0] holder_set_o,
@@ -72,7 +81,6 @@ module kls_maint #(
   `KLS_CORE_TYPES(Cfg)
 
   localparam int unsigned MaintTracker = Cfg.trackers - 1;
-  localparam int unsigned DelDepth = 4;
   localparam int unsigned NotServedBit = 63;
   localparam int unsigned DoneBit = 62;
   localparam int unsigned CmdSetLsb = 0;
@@ -100,6 +108,9 @@ module kls_maint #(
   kls_pkg::maint_cmd_t        cmd_q;
   logic                       answer_q;
   logic                       suspect_q;
+  logic                       isolated_q;
+  logic                       discard_q;
+  trk_t                       keep_trk_q;
   logic                       flushed_q;
   logic                       evict_q;
   way_t                       evict_way;
@@ -118,69 +129,6 @@ module kls_maint #(
   assign cmd_set = set_t'(cmd_q.set);
   assign cmd_way = way_t'(cmd_q.way);
 
-  // Queue deletions from inside the slice
-  // A request that finds the queue full is dropped. Its entry stays out of allocation, as an
-  // uncorrectable entry, and the next read of the set asks again.
-  typedef struct packed {
-    set_t set;
-    way_t way;
-    logic suspect;
-  } del_t;
-
-  logic del_pop_valid;
-  logic del_pop;
-  del_t del_head;
-  logic del_push_ready;
-  logic del_push;
-  logic del_last_valid_q;
-  del_t del_last_q;
-  logic del_full;
-  logic del_empty;
-  logic [$clog2(DelDepth+1)-1:0] del_count;
-  del_t del_request;
-
-  assign del_request = '{set: del_set_i, way: del_way_i, suspect: del_suspect_i};
-
-  kls_fifo #(
-      .T    (del_t),
-      .Depth(DelDepth)
-  ) u_del_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(del_push),
-      .push_ready_o(del_push_ready),
-      .push_data_i (del_request),
-      .pop_valid_o (del_pop_valid),
-      .pop_ready_i (del_pop),
-      .pop_data_o  (del_head),
-      .full_o      (del_full),
-      .empty_o     (del_empty),
-      .count_o     (del_count)
-  );
-
-  logic unused_del;
-  assign unused_del = ^{del_full, del_count};
-
-  // Skip a request for the entry asked for last, which every read of its set repeats
-  // The source takes part in the compare, so a suspect request behind an uncorrectable one for
-  // the same entry still runs and is reported.
-  assign del_push = del_valid_i && del_push_ready &&
-      !(del_last_valid_q && del_last_q == del_request);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      del_last_valid_q <= 1'b0;
-      del_last_q       <= '0;
-    end else if (del_push) begin
-      del_last_valid_q <= 1'b1;
-      del_last_q       <= del_request;
-    end else if (state_q == MaintRespond && !answer_q && del_empty) begin
-      del_last_valid_q <= 1'b0;
-    end
-  end
-
-  assign del_ready_o = del_push_ready;
-
   // Evict the lowest-numbered way of those offered
   always_comb begin
     evict_way = '0;
@@ -191,9 +139,11 @@ module kls_maint #(
     end
   end
 
-  // Take register commands ahead of internal deletions
-  assign cmd_ready_o = state_q == MaintIdle;
-  assign del_pop = state_q == MaintIdle && !cmd_valid_i && del_pop_valid;
+  // Take the deletions of isolated entries first, then the suspect table, then register commands
+  // Each source holds its request until it is taken here, so none is ever dropped.
+  assign pending_take_o = state_q == MaintIdle && pending_valid_i;
+  assign suspect_ready_o = state_q == MaintIdle && !pending_valid_i;
+  assign cmd_ready_o = state_q == MaintIdle && !pending_valid_i && !suspect_valid_i;
 
   // Offer the map pass
   always_comb begin
@@ -205,6 +155,8 @@ module kls_maint #(
     pass.addr = line_addr_t'(cmd_set);
     pass.way = cmd_way;
     pass.maint_op = cmd_q.op;
+    pass.isolated = isolated_q;
+    pass.discard = discard_q;
     pass_o = issue_port_t'(pass);
   end
 
@@ -248,24 +200,44 @@ module kls_maint #(
     rsp_map[MapFatalBit] = result_map_fatal_i;
   end
 
+  function automatic kls_pkg::maint_cmd_t delete_cmd(set_t set, way_t way);
+    return '{op: kls_pkg::MaintDelete, set: set, way: 4'(way)};
+  endfunction
+
   // Run one command at a time
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= MaintIdle;
-      cmd_q     <= '0;
-      answer_q  <= 1'b0;
-      suspect_q <= 1'b0;
-      flushed_q <= 1'b0;
-      evict_q   <= 1'b0;
-      line_q    <= '0;
-      part_q    <= '0;
-      rsp_q     <= '0;
+      state_q    <= MaintIdle;
+      cmd_q      <= '0;
+      answer_q   <= 1'b0;
+      suspect_q  <= 1'b0;
+      isolated_q <= 1'b0;
+      discard_q  <= 1'b0;
+      keep_trk_q <= '0;
+      flushed_q  <= 1'b0;
+      evict_q    <= 1'b0;
+      line_q     <= '0;
+      part_q     <= '0;
+      rsp_q      <= '0;
     end else begin
       case (state_q)
         MaintIdle: begin
-          evict_q   <= 1'b0;
-          suspect_q <= 1'b0;
-          if (cmd_valid_i && 32'(cmd_i.way) >= Cfg.ways) begin
+          evict_q    <= 1'b0;
+          suspect_q  <= 1'b0;
+          isolated_q <= 1'b0;
+          discard_q  <= 1'b0;
+          if (pending_valid_i) begin
+            cmd_q      <= delete_cmd(pending_set_i, pending_way_i);
+            answer_q   <= 1'b0;
+            isolated_q <= 1'b1;
+            keep_trk_q <= pending_trk_i;
+            state_q    <= MaintPass;
+          end else if (suspect_valid_i) begin
+            cmd_q     <= delete_cmd(suspect_set_i, suspect_way_i);
+            answer_q  <= 1'b0;
+            suspect_q <= 1'b1;
+            state_q   <= MaintPass;
+          end else if (cmd_valid_i && 32'(cmd_i.way) >= Cfg.ways) begin
             cmd_q    <= cmd_i;
             answer_q <= 1'b1;
             rsp_q    <= rsp_refused;
@@ -274,11 +246,6 @@ module kls_maint #(
             cmd_q    <= cmd_i;
             answer_q <= 1'b1;
             state_q  <= MaintPass;
-          end else if (del_pop_valid) begin
-            cmd_q     <= '{op: kls_pkg::MaintDelete, set: 10'(del_head.set), way: 4'(del_head.way)};
-            answer_q  <= 1'b0;
-            suspect_q <= del_head.suspect;
-            state_q   <= MaintPass;
           end else if (evict_valid_i) begin
             cmd_q    <= '{op: kls_pkg::MaintReadTag, set: evict_set_i, way: 4'(evict_way)};
             answer_q <= 1'b0;
@@ -291,8 +258,11 @@ module kls_maint #(
             state_q <= MaintResult;
           end
         end
+        // Offer the pass again when it only isolated an uncorrectable entry of its set
         MaintResult: begin
-          if (result_valid_i) begin
+          if (result_valid_i && result_retry_i) begin
+            state_q <= MaintPass;
+          end else if (result_valid_i) begin
             case (cmd_q.op)
               // An eviction runs only on a valid line that no request uses, else a later miss asks again
               kls_pkg::MaintReadTag: begin
@@ -314,17 +284,21 @@ module kls_maint #(
               end
               // Delete a held way behind its holder, on the line that the holder leaves there, so
               // later requests to that line wait for the deletion. A holder that retired in the
-              // meantime leaves the way to another map pass.
+              // meantime leaves the way to another map pass. An uncorrectable entry is rebuilt
+              // from the record of its retired holder, or discarded by one more pass without one.
               default: begin
                 if (result_deleted_i) begin
                   rsp_q   <= rsp_echo;
                   state_q <= MaintRespond;
-                end else if (result_held_i && holder_valid_i) begin
+                end else if ((result_held_i || result_fatal_i) && holder_valid_i) begin
                   line_q  <= holder_addr_i;
                   part_q  <= holder_part_i;
                   state_q <= MaintAdmit;
                 end else if (result_held_i) begin
                   state_q <= MaintPass;
+                end else if (result_fatal_i) begin
+                  discard_q <= 1'b1;
+                  state_q   <= MaintPass;
                 end else begin
                   line_q  <= {entry.tag, cmd_set};
                   part_q  <= entry.part;
@@ -376,6 +350,10 @@ module kls_maint #(
 
   assign busy_o = state_q != MaintIdle;
 
+  // Keep the slot and record of the retired holder while its deletion runs
+  assign keep_valid_o = isolated_q && state_q != MaintIdle;
+  assign keep_trk_o = keep_trk_q;
+
   // Ask the trackers for the holder of the way while the map pass is out
   assign holder_set_o = cmd_set;
   assign holder_way_o = cmd_way;
@@ -400,7 +378,15 @@ module kls_maint #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) suspect_q |-> !answer_q && !evict_q)
   else $error("kls_maint: suspect mark on a command that is not an internal deletion");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({cmd_valid_i, del_valid_i}))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) isolated_q |-> !answer_q && !suspect_q)
+  else $error("kls_maint: isolated entry's deletion marked as a command or a suspect deletion");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q |-> isolated_q)
+  else $error("kls_maint: discard pass outside an isolated entry's deletion");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {cmd_valid_i, suspect_valid_i, pending_valid_i}
+  ))
   else $error("kls_maint: unknown command valid");
 `endif
 

@@ -28,6 +28,12 @@ module kls_tag_decide #(
     input logic                             wb_freed_i,
     input logic [kls_pkg::BeatsPerLine-1:0] lb_pipe_poison_i,
 
+    // Tracker that retires in this cycle, and the pass that isolates an uncorrectable entry
+    input  logic                               retire_hold_i,
+    input  logic [kls_pkg::set_width(Cfg)-1:0] retire_set_i,
+    input  logic [kls_pkg::way_width(Cfg)-1:0] retire_way_i,
+    output logic                               isolate_retry_o,
+
     // Resources
     input  logic                                           data_avail_i,
     input  logic                                           rsp_avail_i,
@@ -173,6 +179,45 @@ module kls_tag_decide #(
     end
   end
   assign blocked = held | row.fatal | row.deleted | {Ways{row.map_fatal}};
+
+  // Isolate one uncorrectable entry that no earlier pass has isolated
+  // The pass sets the entry's map bit at S4. With no holder it also invalidates the entry and
+  // reports EvDeleted, which takes the event port, so the pass itself is retried. A holder that
+  // retired since S1 no longer counts, so its way is never left without a deletion.
+  way_mask_t fatal_open;
+  way_mask_t gone;
+  way_mask_t held_live;
+  logic      isolate;
+  way_t      isolate_way;
+  logic      isolate_held;
+  logic      isolate_more;
+  logic      isolate_retry;
+
+  assign fatal_open = ahead ? s4_q.row.fatal & ~s4_q.row.deleted & ~{Ways{s4_q.row.map_fatal}} :
+      s3_q.fatal_open;
+  assign gone = (retire_hold_i && retire_set_i == s3_q.set) ? way_mask_t'(1) << retire_way_i : '0;
+
+  always_comb begin
+    held_live = s3_q.held_live & ~gone;
+    if (s4_q.hold.valid && s4_q.hold.hold && s3_q.same_set_ahead) begin
+      held_live[s4_q.hold.way] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    isolate_way = '0;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (fatal_open[way]) begin
+        isolate_way = way_t'(way);
+      end
+    end
+  end
+
+  assign isolate = s3_q.valid && !s3_q.init && fatal_open != '0;
+  assign isolate_held = held_live[isolate_way];
+  assign isolate_more = (fatal_open & (fatal_open - 1'b1)) != '0;
+  assign isolate_retry = isolate && (!isolate_held || isolate_more || maint);
+  assign isolate_retry_o = isolate_retry;
 
   // Choose a victim in the requesting partition
   logic                  victim_found;
@@ -463,7 +508,10 @@ module kls_tag_decide #(
     outcome = hazard_outcome;
     sleep = bound_sleep;
     sleep_owner = hazard_owner;
-    if (hazard_outcome == kls_core_pkg::OutCommit && delete_sleep) begin
+    if (isolate_retry) begin
+      outcome = kls_core_pkg::OutRetry;
+      sleep   = kls_core_pkg::SlpNone;
+    end else if (hazard_outcome == kls_core_pkg::OutCommit && delete_sleep) begin
       outcome = kls_core_pkg::OutSleep;
       sleep = kls_core_pkg::SlpTracker;
       sleep_owner = delete_holder;
@@ -552,8 +600,10 @@ module kls_tag_decide #(
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
-      s4_d.event_deleted = !s3_q.op.txn[0];
-      s4_d.event_written = s3_q.op.txn[0];
+      // A background eviction of an entry isolated meanwhile ends as its deletion
+      s4_d.event_deleted = !s3_q.op.txn[0] || row.deleted[entry_way] ||
+          (isolate && isolate_way == entry_way);
+      s4_d.event_written = !s4_d.event_deleted;
       s4_d.event_way = entry_way;
       s4_d.event_old_tag = entry.tag;
     end else if (commit && fill) begin
@@ -604,7 +654,7 @@ module kls_tag_decide #(
     end
 
     // Rewrite the line that a hit read corrected, unless it left the way
-    if (scrub && entry.valid) begin
+    if (scrub && entry.valid && !isolate_retry) begin
       s4_d.row.tags[entry_way].poison = entry.poison | scrub_poison;
       s4_d.tag_we |= way_bit;
       s4_d.da_req = 1'b1;
@@ -621,10 +671,13 @@ module kls_tag_decide #(
     // A deletion of an entry that is already deleted writes nothing and reports nothing.
     s4_d.maint = maint;
     s4_d.maint_held = held[s3_q.op.way];
+    // The deletion of an isolated entry reports an entry left invalid, and leaves an uncorrectable
+    // one to its holder's record unless it is told to discard it.
     s4_d.maint_deleted = maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] &&
-        !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal;
+        !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal && !s3_q.op.isolated &&
+        !s3_q.op.discard && !isolate_retry;
     if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
-        !s4_d.maint_deleted) begin
+        !s4_d.maint_deleted && !isolate_retry) begin
       if (maint_op == kls_pkg::MaintDelete) begin
         s4_d.row.deleted = (row.map_fatal ? '1 : row.deleted) | way_bit;
       end else begin
@@ -633,18 +686,41 @@ module kls_tag_decide #(
       s4_d.row.map_fatal = 1'b0;
     end
     s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
-        !s4_d.maint_deleted;
+        !s4_d.maint_deleted && !isolate_retry;
 
-    // Delete an invalid or uncorrectable entry at once, unless a fill already holds its way
-    // Zeroing the entry ends the repeated ErrTagFatal reports of its set.
+    // Delete an invalid entry at once, unless a fill already holds its way
     if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid &&
-        !s4_d.maint_deleted) begin
+        !s4_d.maint_deleted && !isolate_retry &&
+        (!row.fatal[s3_q.op.way] || row.map_fatal || s3_q.op.discard)) begin
       s4_d.row.tags[entry_way]  = '0;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
       s4_d.event_deleted = 1'b1;
       s4_d.event_way = entry_way;
+    end
+
+    // Set the map bit of the isolated entry, and invalidate it when no tracker holds it
+    s4_d.isolate_retry = isolate_retry;
+    if (isolate) begin
+      s4_d.row.deleted[isolate_way] = 1'b1;
+      s4_d.map_we = 1'b1;
+      if (isolate_held) begin
+        s4_d.isolate_mark = 1'b1;
+        s4_d.isolate_way  = isolate_way;
+      end else begin
+        s4_d.row.tags[isolate_way] = '0;
+        s4_d.row.fatal[isolate_way] = 1'b0;
+        s4_d.tag_we[isolate_way] = 1'b1;
+        s4_d.event_valid = 1'b1;
+        s4_d.event_deleted = 1'b1;
+        s4_d.event_written = 1'b0;
+        s4_d.event_hit = 1'b0;
+        s4_d.event_alloc = 1'b0;
+        s4_d.event_no_alloc = 1'b0;
+        s4_d.event_way = isolate_way;
+        s4_d.event_old_tag = '0;
+      end
     end
 
     s4_d.write = s4_d.tag_we != '0 || s4_d.repl_we || s4_d.map_we;
@@ -780,12 +856,10 @@ module kls_tag_decide #(
           s4_d.tag_error_way = way_t'(way);
         end
       end
-      for (int unsigned way = 0; way < Ways; way++) begin
-        if (s3_q.row.fatal[way] && !s3_q.row.deleted[way]) begin
-          s4_d.tag_error = 1'b1;
-          s4_d.tag_error_code = kls_pkg::ErrTagFatal;
-          s4_d.tag_error_way = way_t'(way);
-        end
+      if (isolate) begin
+        s4_d.tag_error = 1'b1;
+        s4_d.tag_error_code = kls_pkg::ErrTagFatal;
+        s4_d.tag_error_way = isolate_way;
       end
       if (s3_q.row.map_fatal) begin
         s4_d.tag_error = 1'b1;
@@ -873,8 +947,17 @@ module kls_tag_decide #(
       (outcome == kls_core_pkg::OutSleep) == (sleep != kls_core_pkg::SlpNone))
   else $error("kls_tag_decide: sleep kind %0d with outcome %0d", sleep, outcome);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fill |-> outcome == kls_core_pkg::OutCommit)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill && !isolate_retry |-> outcome == kls_core_pkg::OutCommit)
   else $error("kls_tag_decide: fill pass of tracker %0d did not commit", s3_q.op.tracker);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      isolate && isolate_held |-> held[isolate_way])
+  else $error("kls_tag_decide: way %0d counted as held by a tracker only after S1", isolate_way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      isolate_retry |-> !commit && !data_reserve_o && !rsp_reserve_o && !wb_alloc_valid_o && !take_o)
+  else $error("kls_tag_decide: pass that isolates way %0d also committed", isolate_way);
 
   // Name the cores that an entry and its pool vector allow to hold the line
   function automatic core_vec_t named_cores(logic valid, kls_pkg::dir_mode_e mode,

@@ -34,6 +34,15 @@ module kls_tag_pipe #(
     output logic                       maint_map_fatal_o,
     output logic                       maint_held_o,
     output logic                       maint_deleted_o,
+    output logic                       maint_retry_o,
+
+    // Holder of an entry that a pass isolated, and the tracker that retires
+    output logic                               isolate_valid_o,
+    output logic [kls_pkg::set_width(Cfg)-1:0] isolate_set_o,
+    output logic [kls_pkg::way_width(Cfg)-1:0] isolate_way_o,
+    input  logic                               retire_hold_i,
+    input  logic [kls_pkg::set_width(Cfg)-1:0] retire_set_i,
+    input  logic [kls_pkg::way_width(Cfg)-1:0] retire_way_i,
 
     // Background eviction asked for by a miss at its partition's maximum
     output logic                               evict_valid_o,
@@ -430,10 +439,12 @@ module kls_tag_pipe #(
   assign s3_fatal = (s4_q.valid && s4_q.write && s3_q.same_set_ahead) ? s4_q.row.fatal :
       s3_q.row.fatal;
 
+  logic s3_isolate_retry;
+
   always_comb begin
     s2_hits_ahead = tag_hits(s3_tags, s3_fatal, s2_tag);
     if (s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill) begin
-      s2_hits_ahead[s3_q.op.way] = s3_q.op.op != kls_pkg::ReqDelete &&
+      s2_hits_ahead[s3_q.op.way] = s3_q.op.op != kls_pkg::ReqDelete && !s3_isolate_retry &&
           s3_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth] == s2_tag;
     end
     if (s3_q.valid && s3_q.init) begin
@@ -578,6 +589,11 @@ module kls_tag_pipe #(
     s3_d.corrected = s2_corrected & ~s2_row_read.deleted & ~s2_corrected_ahead;
     s3_d.map_corrected = s2_map_corrected && !s2_row_read.map_fatal;
     s3_d.credit = credit_q[s2_q.op.tracker];
+    s3_d.fatal_open = s2_bypassed.fatal & ~s2_bypassed.deleted & ~{Ways{s2_bypassed.map_fatal}};
+    s3_d.held_live = s2_held;
+    if (retire_hold_i && retire_set_i == s2_q.set) begin
+      s3_d.held_live[retire_way_i] = 1'b0;
+    end
     s3_d.pool_known = s2_pool_known;
     s3_d.pool_from_ram = s2_pool_from_ram;
     s3_d.pool_vector = s2_pool_vector;
@@ -663,6 +679,10 @@ module kls_tag_pipe #(
       .pw_done_mask_i  (pw_done_mask),
       .wb_freed_i      (wb_freed_i),
       .lb_pipe_poison_i(lb_pipe_poison_i),
+      .retire_hold_i   (retire_hold_i),
+      .retire_set_i    (retire_set_i),
+      .retire_way_i    (retire_way_i),
+      .isolate_retry_o (s3_isolate_retry),
       .data_avail_i    (data_avail_i),
       .rsp_avail_i     (rsp_avail_i),
       .snp_avail_i     (snp_avail_i),
@@ -735,6 +755,12 @@ module kls_tag_pipe #(
   assign maint_map_fatal_o = s4_q.row.map_fatal;
   assign maint_held_o = s4_q.maint_held;
   assign maint_deleted_o = s4_q.event_deleted || s4_q.maint_deleted;
+  assign maint_retry_o = s4_q.isolate_retry;
+
+  // Name the holder of an isolated entry to the trackers
+  assign isolate_valid_o = s4_q.valid && s4_q.isolate_mark;
+  assign isolate_set_o = s4_q.set;
+  assign isolate_way_o = s4_q.isolate_way;
 
   assign evict_valid_o = s4_q.valid && s4_q.evict;
   assign evict_set_o = s4_q.set;
@@ -779,7 +805,7 @@ module kls_tag_pipe #(
     end
   end
 
-  assign event_valid_o = s4_q.valid && s4_q.commit && s4_q.event_valid;
+  assign event_valid_o = s4_q.valid && (s4_q.commit || s4_q.isolate_retry) && s4_q.event_valid;
 
   always_comb begin
     s5_d = '0;
@@ -895,7 +921,10 @@ module kls_tag_pipe #(
       if (scrub_issue) begin
         scrub_sent_q <= 1'b1;
       end
-      if (s4_q.valid && s4_q.scrub) begin
+      if (s4_q.valid && s4_q.scrub && s4_q.isolate_retry) begin
+        scrub_sent_q <= 1'b0;
+      end
+      if (s4_q.valid && s4_q.scrub && !s4_q.isolate_retry) begin
         scrub_pending_q <= 1'b0;
         scrub_sent_q    <= 1'b0;
       end

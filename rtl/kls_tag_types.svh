@@ -41,6 +41,8 @@
     way_mask_t corrected; \
     logic map_corrected; \
     logic credit; \
+    way_mask_t fatal_open; \
+    way_mask_t held_live; \
     logic pool_known; \
     logic pool_from_ram; \
     core_vec_t pool_vector; \
@@ -108,6 +110,9 @@
     logic maint; \
     logic maint_held; \
     logic maint_deleted; \
+    logic isolate_retry; \
+    logic isolate_mark; \
+    way_t isolate_way; \
     logic scrub; \
     logic evict; \
     tag_t event_old_tag; \

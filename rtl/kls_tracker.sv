@@ -37,6 +37,23 @@ module kls_tracker #(
     output logic [     kls_pkg::part_width(Cfg)-1:0] holder_part_o,
     output logic [                 Cfg.trackers-1:0] holders_o,
 
+    // Entries isolated while held, deleted by the maintenance tracker after their holder retires
+    input  logic                                   isolate_valid_i,
+    input  logic [    kls_pkg::set_width(Cfg)-1:0] isolate_set_i,
+    input  logic [    kls_pkg::way_width(Cfg)-1:0] isolate_way_i,
+    output logic                                   pending_valid_o,
+    output logic [kls_pkg::tracker_width(Cfg)-1:0] pending_trk_o,
+    output logic [    kls_pkg::set_width(Cfg)-1:0] pending_set_o,
+    output logic [    kls_pkg::way_width(Cfg)-1:0] pending_way_o,
+    input  logic                                   pending_take_i,
+    input  logic                                   keep_valid_i,
+    input  logic [kls_pkg::tracker_width(Cfg)-1:0] keep_trk_i,
+
+    // Way that the retiring tracker held
+    output logic                               retire_hold_o,
+    output logic [kls_pkg::set_width(Cfg)-1:0] retire_set_o,
+    output logic [kls_pkg::way_width(Cfg)-1:0] retire_way_o,
+
     // Read whose corrected line is not yet written back
     input logic                                   retire_hold_valid_i,
     input logic [kls_pkg::tracker_width(Cfg)-1:0] retire_hold_trk_i,
@@ -206,6 +223,10 @@ module kls_tracker #(
 
   // State vectors
   trk_vec_t active;
+  trk_vec_t isolate_match;
+  trk_vec_t retired_now;
+  trk_vec_t pending_q;
+  trk_vec_t parked;
   trk_vec_t ready_new;
   trk_vec_t ready_other;
   trk_vec_t retire_ready;
@@ -323,6 +344,8 @@ module kls_tracker #(
           ack_data: trk_q[index].ack_data,
           first: trk_q[index].first,
           hint: trk_q[index].hint,
+          isolated: 1'b0,
+          discard: 1'b0,
           line_state: trk_q[index].line_state
       };
     end
@@ -337,7 +360,7 @@ module kls_tracker #(
       .rst_ni         (rst_ni),
       .admit_valid_i  (admit_any),
       .admit_tracker_i(admit_trk),
-      .active_i       (active),
+      .active_i       (active | parked | isolate_match),
       .free_valid_o   (free_valid_o),
       .free_tracker_o (free_tracker_o),
       .retire_ready_i (retire_ready),
@@ -533,14 +556,28 @@ module kls_tracker #(
   end
 
   // Find the tracker that holds a way, and the line and partition it leaves there
+  // A retired tracker whose isolated entry waits for its deletion still names its line, after
+  // any tracker that holds the way now.
+  trk_vec_t holder_active;
+  trk_vec_t holder_parked;
   trk_vec_t holder_match;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      logic way_match;
+      way_match = trk_q[index].hold && trk_q[index].addr[SetWidth-1:0] == holder_set_i &&
+          trk_q[index].way == holder_way_i;
+      holder_active[index] = active[index] && way_match;
+      holder_parked[index] = parked[index] && way_match;
+    end
+  end
+
+  assign holder_match = holder_active != '0 ? holder_active : holder_parked;
 
   always_comb begin
     holder_addr_o = '0;
     holder_part_o = '0;
     for (int unsigned index = 0; index < Trackers; index++) begin
-      holder_match[index] = active[index] && trk_q[index].hold &&
-          trk_q[index].addr[SetWidth-1:0] == holder_set_i && trk_q[index].way == holder_way_i;
       if (holder_match[index]) begin
         holder_addr_o |= trk_q[index].addr;
         holder_part_o |= trk_q[index].stash_fill ? trk_q[index].target_part : trk_q[index].part;
@@ -549,7 +586,7 @@ module kls_tracker #(
   end
 
   assign holder_valid_o = holder_match != '0;
-  assign holders_o = holder_match;
+  assign holders_o = holder_active;
 
   assign compack_expected_o = active & compack_vector(trk_q);
 
@@ -580,19 +617,123 @@ module kls_tracker #(
   // Find a retiring tracker that holds the way and line of the deletion
   logic        holder_retires;
   line_state_t holder_state;
+  trk_vec_t    holder_taken;
 
   always_comb begin
     holder_retires = 1'b0;
     holder_state   = '0;
+    holder_taken   = '0;
     for (int unsigned index = 0; index < MaintTracker; index++) begin
       if (retire_mask[index] && trk_q[index].hold &&
           trk_q[index].addr == trk_q[MaintTracker].addr &&
           trk_q[index].way == trk_q[MaintTracker].way) begin
         holder_retires = 1'b1;
-        holder_state   = trk_q[index].line_state;
+        holder_state = trk_q[index].line_state;
+        holder_taken[index] = active[MaintTracker] && trk_q[MaintTracker].op == kls_pkg::ReqDelete &&
+            trk_q[MaintTracker].pass == kls_pkg::PassLookup;
       end
     end
   end
+
+  // Take the record of a parked or retiring holder when the deletion is admitted
+  trk_vec_t    admit_taken;
+  line_state_t admit_state;
+
+  always_comb begin
+    admit_taken = '0;
+    admit_state = '0;
+    if (maint_admit) begin
+      admit_taken = holder_match & (parked | retire_mask);
+      admit_taken[MaintTracker] = 1'b0;
+    end
+    for (int unsigned index = 0; index < MaintTracker; index++) begin
+      if (admit_taken[index]) begin
+        admit_state |= trk_q[index].line_state;
+      end
+    end
+  end
+
+  // Mark the holder of an entry isolated at S4, including one that retires in this cycle
+  // A marked tracker keeps its record and its slot after it retires, until the maintenance
+  // tracker takes the deletion, so the deletion always has room and a record to rebuild from.
+  way_t pending_way_q[Trackers];
+
+  assign retired_now = retire_valid ? trk_vec_t'(1) << retire_trk : '0;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      isolate_match[index] = isolate_valid_i && index != MaintTracker &&
+          (active[index] || retired_now[index]) && trk_q[index].hold &&
+          trk_q[index].addr[SetWidth-1:0] == isolate_set_i && trk_q[index].way == isolate_way_i;
+      parked[index] = !active[index] &&
+          (pending_q[index] || (keep_valid_i && keep_trk_i == trk_t'(index)));
+    end
+  end
+
+  logic pending_found;
+  trk_t pending_index;
+
+  kls_first_set #(
+      .Width(Trackers)
+  ) u_pending_pick (
+      .vector_i(pending_q & ~active),
+      .found_o (pending_found),
+      .onehot_o(),
+      .index_o (pending_index)
+  );
+
+  assign pending_valid_o = pending_found;
+  assign pending_trk_o   = pending_index;
+  assign pending_set_o   = trk_q[pending_index].addr[SetWidth-1:0];
+  assign pending_way_o   = pending_way_q[pending_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        pending_way_q[index] <= '0;
+      end
+    end else begin
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        if (isolate_match[index]) begin
+          pending_q[index]     <= 1'b1;
+          pending_way_q[index] <= isolate_way_i;
+        end else if (admit_taken[index] ||
+                     (holder_taken[index] && pending_way_q[index] == trk_q[MaintTracker].way) ||
+                     (pending_take_i && pending_index == trk_t'(index))) begin
+          pending_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Name the way of the tracker that retires, for the pipeline's count of held ways
+  logic retire_hold_q;
+  set_t retire_set_q;
+  way_t retire_way_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_hold_q <= 1'b0;
+      retire_set_q  <= '0;
+      retire_way_q  <= '0;
+    end else begin
+      retire_hold_q <= 1'b0;
+      retire_set_q  <= '0;
+      retire_way_q  <= '0;
+      for (int unsigned index = 0; index < Trackers; index++) begin
+        if (retire_mask[index]) begin
+          retire_hold_q <= trk_q[index].hold;
+          retire_set_q  <= trk_q[index].addr[SetWidth-1:0];
+          retire_way_q  <= trk_q[index].way;
+        end
+      end
+    end
+  end
+
+  assign retire_hold_o = retire_hold_q;
+  assign retire_set_o  = retire_set_q;
+  assign retire_way_o  = retire_way_q;
 
   // Next state of every tracker
   always_comb begin
@@ -810,8 +951,14 @@ module kls_tracker #(
           end
         end
         kls_core_pkg::TrkWait: begin
+          // Keep the line, way and record of a retired tracker for an isolated entry's deletion
           if (retire_mask[index]) begin
             entry = '0;
+            entry.addr = trk_q[index].addr;
+            entry.part = trk_q[index].stash_fill ? trk_q[index].target_part : trk_q[index].part;
+            entry.hold = trk_q[index].hold;
+            entry.way = trk_q[index].way;
+            entry.line_state = trk_q[index].line_state;
           end else if ((entry.fill && !entry.mem_wait && !entry.snoop_wait) ||
                        (entry.complete && !entry.snoop_wait && !entry.wdata_wait)) begin
             entry.state = kls_core_pkg::TrkReady;
@@ -851,6 +998,10 @@ module kls_tracker #(
           entry.part  = maint_admit_part_i;
           entry.txn   = txn_t'(maint_admit_evict_i);
           entry.way   = maint_admit_way_i;
+          if (admit_taken != '0) begin
+            entry.hit        = 1'b1;
+            entry.line_state = admit_state;
+          end
         end
       end
 
