@@ -225,6 +225,7 @@ class SliceMaintenance:
         self.fatal_pending = set()
         self.lost = set()
         self.lost_deleted = set()
+        self.isolated = set()
         self.suspect_pending = set()
         self.expected_deletions = Counter()
         self.optional_deletions = Counter()
@@ -258,7 +259,8 @@ class Maintenance:
         marked = place[0] not in state.map.bad and state.map.deleted(*place)
         late = cycle - state.deleted_at.get(place, cycle) > REPORT_LATENCY
         if err in (Err.TAG_CORRECTED, Err.DATA_CORRECTED, Err.TAG_FATAL, Err.DATA_POISONED):
-            self.flag("error-log", not (marked and late) or place in state.fatal_pending,
+            self.flag("error-log", not (marked and late) or place in state.fatal_pending
+                      or (err == Err.TAG_FATAL and place in state.isolated),
                       slice_index, None, f"{Err(err).name} reported for deleted set {place[0]} "
                       f"way {place[1]}")
         if err in SUSPECT_ERRORS:
@@ -266,6 +268,8 @@ class Maintenance:
                 state.declared[place] -= 1
             else:
                 self._suspect_error(model, state, place, cycle)
+        elif err == Err.TAG_FATAL and place in state.isolated:
+            state.isolated.discard(place)
         elif err == Err.TAG_FATAL and place not in state.fatal_pending and not marked:
             state.fatal_pending.add(place)
             state.lost.add(place)
@@ -333,9 +337,15 @@ class Maintenance:
             state.optional_deletions[place] -= 1
             state.map.delete(*place)
             return
-        self.flag("deleted", False, slice_index, None,
-                  f"EvDeleted for set {place[0]} way {place[1]} that no command, suspect "
-                  f"entry or uncorrectable tag asked for")
+        # The pass that finds an uncorrectable entry no tracker holds deletes it before its
+        # ErrTagFatal report leaves the error queue, and a deleted way is never isolated again.
+        if self.flag("deleted", place[0] in state.map.bad or not state.map.deleted(*place),
+                     slice_index, None,
+                     f"EvDeleted for deleted set {place[0]} way {place[1]} that no command, "
+                     f"suspect entry or uncorrectable tag asked for"):
+            state.map.delete(*place)
+            state.lost_deleted.add(place)
+            state.isolated.add(place)
 
     def sync_deleted(self, model, slice_index):
         """Give the cache model every entry that may not be allocated now."""
@@ -511,6 +521,10 @@ class Maintenance:
                 self.flag("deleted", count == 0, index, None,
                           f"set {place[0]} way {place[1]} was never deleted ({count} deletions "
                           f"due)")
+            for place in state.isolated:
+                self.flag("error-log", False, index, None,
+                          f"set {place[0]} way {place[1]} was deleted as uncorrectable without "
+                          f"an ErrTagFatal report")
             for command in state.commands:
                 if command.op == OP_DELETE and not command.repeat:
                     self.flag("maintenance", command.deleted_seen, index, None,
