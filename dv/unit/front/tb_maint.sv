@@ -24,11 +24,17 @@ module tb_maint;
   logic                       cmd_ready;
   logic                       done_valid;
   logic                [63:0] done_data;
-  logic                       del_valid;
-  set_t                       del_set;
-  way_t                       del_way;
-  logic                       del_suspect;
-  logic                       del_ready;
+  logic                       suspect_valid;
+  set_t                       suspect_set_in;
+  way_t                       suspect_way_in;
+  logic                       suspect_ready;
+  logic                       pending_valid;
+  trk_t                       pending_trk;
+  set_t                       pending_set;
+  way_t                       pending_way;
+  logic                       pending_take;
+  logic                       keep_valid;
+  trk_t                       keep_trk;
   logic                       suspect_done;
   set_t                       suspect_set;
   way_t                       suspect_way;
@@ -45,6 +51,7 @@ module tb_maint;
   logic                       result_map_fatal;
   logic                       result_held;
   logic                       result_deleted;
+  logic                       result_retry;
   set_t                       holder_set;
   way_t                       holder_way;
   logic                       holder_valid;
@@ -72,11 +79,17 @@ module tb_maint;
       .cmd_ready_o       (cmd_ready),
       .done_valid_o      (done_valid),
       .done_data_o       (done_data),
-      .del_valid_i       (del_valid),
-      .del_set_i         (del_set),
-      .del_way_i         (del_way),
-      .del_suspect_i     (del_suspect),
-      .del_ready_o       (del_ready),
+      .suspect_valid_i   (suspect_valid),
+      .suspect_set_i     (suspect_set_in),
+      .suspect_way_i     (suspect_way_in),
+      .suspect_ready_o   (suspect_ready),
+      .pending_valid_i   (pending_valid),
+      .pending_trk_i     (pending_trk),
+      .pending_set_i     (pending_set),
+      .pending_way_i     (pending_way),
+      .pending_take_o    (pending_take),
+      .keep_valid_o      (keep_valid),
+      .keep_trk_o        (keep_trk),
       .suspect_done_o    (suspect_done),
       .suspect_set_o     (suspect_set),
       .suspect_way_o     (suspect_way),
@@ -93,6 +106,7 @@ module tb_maint;
       .result_map_fatal_i(result_map_fatal),
       .result_held_i     (result_held),
       .result_deleted_i  (result_deleted),
+      .result_retry_i    (result_retry),
       .holder_set_o      (holder_set),
       .holder_way_o      (holder_way),
       .holder_valid_i    (holder_valid),
@@ -117,6 +131,14 @@ module tb_maint;
   int unsigned answered = 0;
   int unsigned refused = 0;
   int unsigned internal = 0;
+  int unsigned isolated_runs = 0;
+  int unsigned retried = 0;
+  int unsigned discarded = 0;
+  int unsigned rebuilt = 0;
+  bit          expect_isolated = 1'b0;
+  bit          expect_discard = 1'b0;
+  bit          keep_open = 1'b0;
+  trk_t        keep_expected;
   int unsigned suspect_expected = 0;
   int unsigned suspect_seen = 0;
   set_t        suspect_place_set;
@@ -176,7 +198,7 @@ module tb_maint;
 
   // Wait for a map pass of the command, and answer it after the pipeline delay
   task automatic serve_pass(kls_pkg::maint_cmd_t command, tag_entry_t entry, bit fatal,
-                            way_mask_t map, bit map_fatal, bit held, bit deleted);
+                            way_mask_t map, bit map_fatal, bit held, bit deleted, bit retry = 1'b0);
     int unsigned waited;
     waited = 0;
     while (!(pass_valid && pass_ready)) begin
@@ -192,8 +214,15 @@ module tb_maint;
           pass.addr[kls_pkg::set_width(
         Cfg
         )-1:0] == set_t'(command.set) && pass.way == way_t'(command.way) &&
-            pass.maint_op == command.op && pass.txn == '0,
-        $sformatf("map pass %p for command %p", pass, command));
+            pass.maint_op == command.op && pass.txn == '0 && pass.isolated == expect_isolated &&
+            pass.discard == expect_discard,
+        $sformatf(
+        "map pass %p for command %p, isolated %b discard %b expected",
+        pass,
+        command,
+        expect_isolated,
+        expect_discard
+        ));
     passes++;
     @(negedge clk);
     pass_ready = 1'b0;
@@ -205,7 +234,12 @@ module tb_maint;
     result_map_fatal = map_fatal;
     result_held = held;
     result_deleted = deleted;
+    result_retry = retry;
     #1;
+    if (expect_isolated) begin
+      check(keep_valid && keep_trk == keep_expected, $sformatf(
+            "slot of tracker %0d not kept during the deletion of its entry", keep_expected));
+    end
     check(holder_set == set_t'(command.set) && holder_way == way_t'(command.way), $sformatf(
           "holder asked for set %0d way %0d during the pass of set %0d way %0d",
           holder_set,
@@ -215,7 +249,14 @@ module tb_maint;
           ));
     @(negedge clk);
     result_valid = 1'b0;
+    result_retry = 1'b0;
     holder_valid = 1'b0;
+  endtask
+
+  // Answer a map pass as one that only isolated another entry of its set, so it comes again
+  task automatic serve_retry(kls_pkg::maint_cmd_t command);
+    serve_pass(command, random_entry(), 1'b0, '0, 1'b0, 1'b0, 1'b0, 1'b1);
+    retried++;
   endtask
 
   // Wait for the answer to a command
@@ -277,6 +318,11 @@ module tb_maint;
       return;
     end
 
+    // Let some passes only isolate another entry of their set first
+    if ($urandom_range(3, 0) == 0) begin
+      serve_retry(command);
+    end
+
     case (command.op)
       kls_pkg::MaintReadTag: begin
         serve_pass(command, entry, fatal, map, map_fatal, 1'b0, 1'b0);
@@ -296,32 +342,98 @@ module tb_maint;
     endcase
   endtask
 
+  // Admit the deletion's line to the modelled tracker and retire it, flushed or not
+  task automatic admit_and_retire(kls_pkg::maint_cmd_t command, line_addr_t line, part_t part,
+                                  bit flush);
+    int unsigned waited;
+    waited = 0;
+    #1;
+    while (!admit_valid && waited < 20) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(
+        admit_valid && admit_addr == line && admit_way == way_t'(command.way) &&
+              admit_part == part && !admit_evict,
+        $sformatf(
+        "admission %b of line %h way %0d part %0d, expected line %h way %0d",
+        admit_valid,
+        admit_addr,
+        admit_way,
+        admit_part,
+        line,
+        command.way
+        ));
+    repeat ($urandom_range(3, 0)) @(negedge clk);
+    admit_ready = 1'b1;
+    @(negedge clk);
+    admit_ready = 1'b0;
+    admissions++;
+    repeat ($urandom_range(6, 1)) @(negedge clk);
+    check(!done_valid, "answer before the tracker retired");
+    if (flush) begin
+      flushed = 1'b1;
+      @(negedge clk);
+      flushed = 1'b0;
+      repeat ($urandom_range(4, 0)) @(negedge clk);
+    end
+    retired = 1'b1;
+    @(negedge clk);
+    retired = 1'b0;
+  endtask
+
   // A deletion: a valid line, or the line of the tracker that holds the way, goes to the tracker
-  // until it is flushed, and a way whose holder has gone is looked at again
+  // until it is flushed, and a way whose holder has gone is looked at again. The deletion of an
+  // isolated entry may also find it uncorrectable, and then takes the line of its retired holder,
+  // or discards the entry with one more pass when no holder is named.
   task automatic run_delete(kls_pkg::maint_cmd_t command, bit answer);
     bit finished;
     int unsigned rounds;
     finished = 1'b0;
-    rounds   = 0;
+    rounds = 0;
+    expect_discard = 1'b0;
     while (!finished && rounds < 8) begin
       tag_entry_t  entry;
       int unsigned kind;
       entry = random_entry();
-      kind  = $urandom_range(3, 0);
+      kind  = $urandom_range(expect_isolated ? 6 : 4, 0);
       rounds++;
+      if (rounds >= 6) begin
+        kind = 0;
+      end
       case (kind)
         0: begin
           serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b0, 1'b1);
           finished = 1'b1;
         end
         1: serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b1, 1'b0);
+        2: serve_retry(command);
+        5: begin
+          bit flush;
+          flush = rounds >= 6 || $urandom_range(1, 0) == 1;
+          entry.valid = 1'b0;
+          holder_valid = 1'b1;
+          holder_addr = line_addr_t'({$urandom, $urandom});
+          holder_addr[kls_pkg::set_width(Cfg)-1:0] = set_t'(command.set);
+          holder_part = part_t'($urandom);
+          rebuilt++;
+          serve_pass(command, entry, 1'b1, '0, 1'b0, 1'b0, 1'b0);
+          admit_and_retire(command, holder_addr, holder_part, flush);
+          finished = flush;
+        end
+        6: begin
+          entry.valid = 1'b0;
+          serve_pass(command, entry, 1'b1, '0, 1'b0, 1'b0, 1'b0);
+          expect_discard = 1'b1;
+          discarded++;
+        end
         default: begin
           bit flush;
           bit held;
           line_addr_t line;
           part_t part;
-          int unsigned waited;
-          flush = kind == 2 || rounds >= 6;
+          flush = kind == 3 || rounds >= 6;
           held = $urandom_range(2, 0) == 0;
           entry.valid = !held || $urandom_range(1, 0) == 1;
           line = {entry.tag, set_t'(command.set)};
@@ -336,41 +448,7 @@ module tb_maint;
             behind_holder++;
           end
           serve_pass(command, entry, 1'b0, '0, 1'b0, held, 1'b0);
-          waited = 0;
-          #1;
-          while (!admit_valid && waited < 20) begin
-            @(negedge clk);
-            #1;
-            waited++;
-          end
-          check(
-              admit_valid && admit_addr == line && admit_way == way_t'(command.way) &&
-                admit_part == part && !admit_evict,
-              $sformatf(
-              "admission %b of line %h way %0d part %0d, expected line %h way %0d",
-              admit_valid,
-              admit_addr,
-              admit_way,
-              admit_part,
-              line,
-              command.way
-              ));
-          repeat ($urandom_range(3, 0)) @(negedge clk);
-          admit_ready = 1'b1;
-          @(negedge clk);
-          admit_ready = 1'b0;
-          admissions++;
-          repeat ($urandom_range(6, 1)) @(negedge clk);
-          check(!done_valid, "answer before the tracker retired");
-          if (flush) begin
-            flushed = 1'b1;
-            @(negedge clk);
-            flushed = 1'b0;
-            repeat ($urandom_range(4, 0)) @(negedge clk);
-          end
-          retired = 1'b1;
-          @(negedge clk);
-          retired  = 1'b0;
+          admit_and_retire(command, line, part, flush);
           finished = flush;
         end
       endcase
@@ -381,34 +459,152 @@ module tb_maint;
       repeat (3) @(negedge clk);
       check(!busy, "internal deletion left the sequencer busy");
     end
+    expect_discard = 1'b0;
   endtask
 
-  // A deletion from the internal queue, from the suspect table or an uncorrectable entry
-  task automatic run_internal();
+  // A deletion from the suspect table, held there until taken
+  task automatic run_suspect();
     kls_pkg::maint_cmd_t command;
-    bit                  suspect;
+    int unsigned waited;
     command = '{
         op: kls_pkg::MaintDelete,
         set: 10'($urandom),
         way: 4'($urandom_range(Ways - 1, 0))
     };
-    suspect = $urandom_range(1, 0) == 1;
     @(negedge clk);
-    del_valid = 1'b1;
-    del_set = set_t'(command.set);
-    del_way = way_t'(command.way);
-    del_suspect = suspect;
+    suspect_valid = 1'b1;
+    suspect_set_in = set_t'(command.set);
+    suspect_way_in = way_t'(command.way);
+    waited = 0;
     #1;
-    check(del_ready, "internal deletion refused by an empty queue");
+    while (!suspect_ready && waited < 20) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(suspect_ready, "suspect deletion not taken by an idle sequencer");
     @(negedge clk);
-    del_valid = 1'b0;
-    suspect_open = suspect;
+    suspect_valid = 1'b0;
+    suspect_open = 1'b1;
     suspect_place_set = set_t'(command.set);
     suspect_place_way = way_t'(command.way);
-    suspect_expected += int'(suspect);
+    suspect_expected++;
     internal++;
     run_delete(command, 1'b0);
     suspect_open = 1'b0;
+  endtask
+
+  // The deletion of an entry isolated while held, offered by its retired holder
+  // The holder's slot must stay kept until the deletion ends, and nothing is answered or reported
+  // to the suspect table.
+  task automatic run_isolated();
+    kls_pkg::maint_cmd_t command;
+    int unsigned waited;
+    command = '{
+        op: kls_pkg::MaintDelete,
+        set: 10'($urandom),
+        way: 4'($urandom_range(Ways - 1, 0))
+    };
+    keep_expected = trk_t'($urandom_range(MaintTracker - 1, 0));
+    @(negedge clk);
+    pending_valid = 1'b1;
+    pending_trk = keep_expected;
+    pending_set = set_t'(command.set);
+    pending_way = way_t'(command.way);
+    waited = 0;
+    #1;
+    while (!pending_take && waited < 20) begin
+      @(negedge clk);
+      #1;
+      waited++;
+    end
+    check(pending_take, "isolated entry's deletion not taken by an idle sequencer");
+    @(negedge clk);
+    pending_valid = 1'b0;
+    keep_open = 1'b1;
+    expect_isolated = 1'b1;
+    isolated_runs++;
+    internal++;
+    run_delete(command, 1'b0);
+    expect_isolated = 1'b0;
+    keep_open = 1'b0;
+  endtask
+
+  // Keep a holder's slot only for the deletion that uses it
+  always @(posedge clk) begin
+    if (rst_n && keep_valid) begin
+      check(keep_open && keep_trk == keep_expected, $sformatf(
+            "slot of tracker %0d kept, open %b for tracker %0d", keep_trk, keep_open, keep_expected
+            ));
+    end
+  end
+
+  // Drop each request of the priority case in the cycle after it is taken
+  bit auto_drop = 1'b0;
+  bit cmd_taken = 1'b0;
+  bit suspect_taken = 1'b0;
+  bit pending_taken = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && auto_drop) begin
+      cmd_taken <= cmd_taken || (cmd_valid && cmd_ready);
+      suspect_taken <= suspect_taken || (suspect_valid && suspect_ready);
+      pending_taken <= pending_taken || (pending_valid && pending_take);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (auto_drop) begin
+      if (cmd_taken) cmd_valid = 1'b0;
+      if (suspect_taken) suspect_valid = 1'b0;
+      if (pending_taken) pending_valid = 1'b0;
+    end
+  end
+
+  // Take every source in turn when all wait together: isolated entries, the suspect table, then
+  // register commands
+  task automatic run_priority();
+    kls_pkg::maint_cmd_t command;
+    kls_pkg::maint_cmd_t suspect_command;
+    kls_pkg::maint_cmd_t isolated_command;
+    int unsigned waited;
+    command = '{op: kls_pkg::MaintDelete, set: 10'(11), way: 4'(1)};
+    suspect_command = '{op: kls_pkg::MaintDelete, set: 10'(22), way: 4'(2)};
+    isolated_command = '{op: kls_pkg::MaintDelete, set: 10'(33), way: 4'(3)};
+    @(negedge clk);
+    auto_drop = 1'b1;
+    cmd_taken = 1'b0;
+    suspect_taken = 1'b0;
+    pending_taken = 1'b0;
+    cmd_valid = 1'b1;
+    cmd = command;
+    suspect_valid = 1'b1;
+    suspect_set_in = set_t'(suspect_command.set);
+    suspect_way_in = way_t'(suspect_command.way);
+    pending_valid = 1'b1;
+    pending_trk = trk_t'(5);
+    pending_set = set_t'(isolated_command.set);
+    pending_way = way_t'(isolated_command.way);
+    keep_expected = trk_t'(5);
+    keep_open = 1'b1;
+    expect_isolated = 1'b1;
+    serve_pass(isolated_command, random_entry(), 1'b0, '0, 1'b0, 1'b0, 1'b1);
+    expect_isolated = 1'b0;
+    waited = 0;
+    while (keep_valid && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    keep_open = 1'b0;
+    suspect_open = 1'b1;
+    suspect_place_set = set_t'(suspect_command.set);
+    suspect_place_way = way_t'(suspect_command.way);
+    suspect_expected++;
+    serve_pass(suspect_command, random_entry(), 1'b0, '0, 1'b0, 1'b0, 1'b1);
+    serve_pass(command, random_entry(), 1'b0, '0, 1'b0, 1'b0, 1'b1);
+    expect_answer(echo(command, 1'b1), "command behind internal deletions");
+    check(cmd_taken && suspect_taken && pending_taken, "a request of the priority case not taken");
+    auto_drop = 1'b0;
   endtask
 
   // An eviction offer is taken while idle and ends with the tracker, without an answer
@@ -484,10 +680,13 @@ module tb_maint;
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
-    del_valid = 1'b0;
-    del_set = '0;
-    del_way = '0;
-    del_suspect = 1'b0;
+    suspect_valid = 1'b0;
+    suspect_set_in = '0;
+    suspect_way_in = '0;
+    pending_valid = 1'b0;
+    pending_trk = '0;
+    pending_set = '0;
+    pending_way = '0;
     evict_valid = 1'b0;
     evict_set = '0;
     evict_ways = '0;
@@ -499,6 +698,7 @@ module tb_maint;
     result_map_fatal = 1'b0;
     result_held = 1'b0;
     result_deleted = 1'b0;
+    result_retry = 1'b0;
     holder_valid = 1'b0;
     holder_addr = '0;
     holder_part = '0;
@@ -514,7 +714,13 @@ module tb_maint;
         run_eviction();
       end
       if (command % 4 == 0) begin
-        run_internal();
+        run_suspect();
+      end
+      if (command % 4 == 2) begin
+        run_isolated();
+      end
+      if (command == Commands / 2) begin
+        run_priority();
       end
     end
     $display("tb_maint: %0d commands answered, %0d map passes, %0d admissions, %0d refused",
@@ -522,11 +728,21 @@ module tb_maint;
     $display("tb_maint: %0d internal deletions, %0d suspect reports of %0d expected", internal,
              suspect_seen, suspect_expected);
     $display("tb_maint: %0d deletions placed behind the holder of their way", behind_holder);
+    $display("tb_maint: %0d isolated entries' deletions, %0d rebuilt from a holder, %0d discarded",
+             isolated_runs, rebuilt, discarded);
+    $display("tb_maint: %0d passes retried after an isolation", retried);
     check(behind_holder > 10, "too few deletions behind a holder");
+    check(isolated_runs > 50 && rebuilt > 10 && discarded > 10 && retried > 50, $sformatf(
+          "too few isolated deletions (%0d), rebuilds (%0d), discards (%0d) or retries (%0d)",
+          isolated_runs,
+          rebuilt,
+          discarded,
+          retried
+          ));
     check(suspect_seen == suspect_expected && suspect_expected > 10, $sformatf(
           "%0d suspect reports for %0d suspect deletions", suspect_seen, suspect_expected));
-    check(answered == Commands && answers_seen == Commands, $sformatf(
-          "%0d of %0d commands answered, %0d answers seen", answered, Commands, answers_seen));
+    check(answered == Commands + 1 && answers_seen == Commands + 1, $sformatf(
+          "%0d of %0d commands answered, %0d answers seen", answered, Commands + 1, answers_seen));
     if (errors == 0) begin
       $display("tb_maint: PASS");
     end else begin

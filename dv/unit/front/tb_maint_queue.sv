@@ -1,4 +1,4 @@
-// Maintenance sequencer deletion queue testbench
+// Maintenance sequencer request sources testbench
 `include "kls_unit.svh"
 `include "kls_types.svh"
 `include "kls_core_types.svh"
@@ -12,12 +12,14 @@ module tb_maint_queue;
   localparam int unsigned Ways = Cfg.ways;
   localparam int unsigned MaintTracker = Cfg.trackers - 1;
   localparam int unsigned PassToResult = 4;
+  localparam int unsigned BusyCycles = 300;
   localparam int unsigned SettleCycles = 100;
-  localparam longint unsigned WatchdogCycles = 20_000;
+  localparam longint unsigned WatchdogCycles = 40_000;
 
   typedef struct packed {
     set_t set;
     way_t way;
+    logic isolated;
   } entry_ref_t;
 
   // Clock, reset and cycle count
@@ -29,11 +31,17 @@ module tb_maint_queue;
   logic                       cmd_ready;
   logic                       done_valid;
   logic                [63:0] done_data;
-  logic                       del_valid;
-  set_t                       del_set;
-  way_t                       del_way;
-  logic                       del_suspect;
-  logic                       del_ready;
+  logic                       suspect_valid;
+  set_t                       suspect_set_in;
+  way_t                       suspect_way_in;
+  logic                       suspect_ready;
+  logic                       pending_valid;
+  trk_t                       pending_trk;
+  set_t                       pending_set;
+  way_t                       pending_way;
+  logic                       pending_take;
+  logic                       keep_valid;
+  trk_t                       keep_trk;
   logic                       suspect_done;
   set_t                       suspect_set;
   way_t                       suspect_way;
@@ -74,11 +82,17 @@ module tb_maint_queue;
       .cmd_ready_o       (cmd_ready),
       .done_valid_o      (done_valid),
       .done_data_o       (done_data),
-      .del_valid_i       (del_valid),
-      .del_set_i         (del_set),
-      .del_way_i         (del_way),
-      .del_suspect_i     (del_suspect),
-      .del_ready_o       (del_ready),
+      .suspect_valid_i   (suspect_valid),
+      .suspect_set_i     (suspect_set_in),
+      .suspect_way_i     (suspect_way_in),
+      .suspect_ready_o   (suspect_ready),
+      .pending_valid_i   (pending_valid),
+      .pending_trk_i     (pending_trk),
+      .pending_set_i     (pending_set),
+      .pending_way_i     (pending_way),
+      .pending_take_o    (pending_take),
+      .keep_valid_o      (keep_valid),
+      .keep_trk_o        (keep_trk),
       .suspect_done_o    (suspect_done),
       .suspect_set_o     (suspect_set),
       .suspect_way_o     (suspect_way),
@@ -95,6 +109,7 @@ module tb_maint_queue;
       .result_map_fatal_i(result_map_fatal),
       .result_held_i     (result_held),
       .result_deleted_i  (result_deleted),
+      .result_retry_i    (1'b0),
       .holder_set_o      (holder_set),
       .holder_way_o      (holder_way),
       .holder_valid_i    (1'b0),
@@ -114,99 +129,189 @@ module tb_maint_queue;
   // Check bookkeeping
   `KLS_UNIT_CASES("tb_maint_queue", 20, cycle)
 
-  // Record every map pass and answer it as a way that is already deleted
-  // That answer ends a deletion at its map pass, so each request shows as exactly one pass.
-  entry_ref_t      passes    [$];
-  longint unsigned result_due[$];
-
-  // A map pass carries the set, the way and the command and leaves every other field zero.
-  function automatic issue_t map_pass(issue_t seen);
-    issue_t expected;
-    expected = '0;
-    expected.tracker = trk_t'(MaintTracker);
-    expected.pass = kls_pkg::PassMaint;
-    expected.op = seen.op;
-    expected.addr = line_addr_t'(set_t'(seen.addr));
-    expected.way = seen.way;
-    expected.maint_op = kls_pkg::MaintDelete;
-    return expected;
-  endfunction
+  // Record every map pass
+  // A pass is answered as a way that is already deleted, which ends an internal deletion at its
+  // map pass, so each request shows as exactly one pass. A pass of a register command is instead
+  // answered as a valid line, so its deletion stays on the maintenance tracker until released.
+  entry_ref_t      passes              [$];
+  longint unsigned result_due          [$];
+  bit              command_passes      [$];
+  bit              hold_command = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && pass_valid && pass_ready) begin
-      passes.push_back('{set: set_t'(pass.addr), way: pass.way});
+      passes.push_back('{set: set_t'(pass.addr), way: pass.way, isolated: pass.isolated});
       result_due.push_back(cycle + PassToResult);
-      if (pass != map_pass(pass)) begin
-        $display("tb_maint_queue: ERROR at cycle %0d: map pass %p, expected %p", cycle, pass,
-                 map_pass(pass));
-        errors++;
-      end
+      command_passes.push_back(hold_command && set_t'(pass.addr) == set_t'(cmd.set));
+      check(
+          pass.pass == kls_pkg::PassMaint && pass.tracker == trk_t'(MaintTracker) &&
+                pass.maint_op == kls_pkg::MaintDelete && !pass.discard,
+          $sformatf("map pass %p", pass));
     end
   end
 
   always @(negedge clk) begin
-    result_valid = 1'b0;
+    result_valid   = 1'b0;
+    result_deleted = 1'b1;
+    result_entry   = '0;
     if (result_due.size() != 0 && cycle >= result_due[0]) begin
       void'(result_due.pop_front());
       result_valid = 1'b1;
+      if (command_passes.pop_front()) begin
+        result_deleted = 1'b0;
+        result_entry.valid = 1'b1;
+      end
+    end
+  end
+
+  // Keep the maintenance tracker busy until released
+  bit release_tracker = 1'b0;
+
+  initial begin
+    admit_ready = 1'b0;
+    retired = 1'b0;
+    forever begin
+      @(negedge clk);
+      admit_ready = admit_valid;
+      retired = 1'b0;
+      if (admit_ready) begin
+        wait (release_tracker);
+        @(negedge clk);
+        admit_ready = 1'b0;
+        flushed = 1'b1;
+        @(negedge clk);
+        flushed = 1'b0;
+        retired = 1'b1;
+      end
+    end
+  end
+
+  // Offer the suspect table's requests, each held until taken
+  entry_ref_t suspect_queue[$];
+  int unsigned suspect_taken = 0;
+
+  always @(negedge clk) begin
+    suspect_valid = suspect_queue.size() != 0;
+    if (suspect_valid) begin
+      suspect_set_in = suspect_queue[0].set;
+      suspect_way_in = suspect_queue[0].way;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && suspect_valid && suspect_ready) begin
+      check(!busy, "suspect deletion taken while the sequencer is busy");
+      void'(suspect_queue.pop_front());
+      suspect_taken++;
+    end
+  end
+
+  // Offer the lowest retired holder of an isolated entry, as the trackers do
+  entry_ref_t  pending_list      [$];
+  trk_t        pending_owner     [$];
+  int unsigned pending_taken = 0;
+
+  always @(negedge clk) begin
+    pending_valid = pending_list.size() != 0;
+    if (pending_valid) begin
+      pending_set = pending_list[0].set;
+      pending_way = pending_list[0].way;
+      pending_trk = pending_owner[0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && pending_take) begin
+      check(pending_valid && !busy,
+            "isolated entry's deletion taken while none is offered or busy");
+      void'(pending_list.pop_front());
+      void'(pending_owner.pop_front());
+      pending_taken++;
     end
   end
 
   // No internal deletion is answered on the register response
+  int unsigned answers = 0;
+
   always @(posedge clk) begin
     if (rst_n && done_valid) begin
-      $display("tb_maint_queue: ERROR at cycle %0d: answer %h for an internal deletion", cycle,
-               done_data);
-      errors++;
+      answers++;
     end
   end
 
-  // Offer one request for a number of cycles, as reads of its set repeat it
-  task automatic request(entry_ref_t target, int unsigned cycles);
-    for (int unsigned index = 0; index < cycles; index++) begin
-      @(negedge clk);
-      del_valid = 1'b1;
-      del_set   = target.set;
-      del_way   = target.way;
-    end
-    @(negedge clk);
-    del_valid = 1'b0;
-  endtask
-
-  // Let every queued deletion run and compare the map passes with the expected ones
+  // Let every held deletion run and compare the map passes with the expected ones
   task automatic drain_and_compare(entry_ref_t expected[$]);
     pass_ready = 1'b1;
     repeat (SettleCycles) @(negedge clk);
-    check(!busy, "sequencer still busy after the queue drained");
+    check(!busy, "sequencer still busy after the requests drained");
     check(passes.size() == expected.size(), $sformatf(
           "%0d map passes, expected %0d", passes.size(), expected.size()));
     foreach (expected[index]) begin
       if (index < passes.size()) begin
         check(passes[index] == expected[index], $sformatf(
-              "pass %0d for set %0d way %0d, expected set %0d way %0d",
+              "pass %0d for set %0d way %0d isolated %b, expected set %0d way %0d isolated %b",
               index,
               passes[index].set,
               passes[index].way,
+              passes[index].isolated,
               expected[index].set,
-              expected[index].way
+              expected[index].way,
+              expected[index].isolated
               ));
       end
     end
     passes.delete();
-    pass_ready = 1'b0;
+  endtask
+
+  // Start a register deletion whose line stays on the maintenance tracker
+  task automatic start_busy_command(kls_pkg::maint_cmd_t command);
+    release_tracker = 1'b0;
+    hold_command = 1'b1;
+    pass_ready = 1'b1;
+    @(negedge clk);
+    cmd_valid = 1'b1;
+    cmd = command;
+    #1;
+    while (!cmd_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    cmd_valid = 1'b0;
+    while (!admit_ready) @(negedge clk);
+  endtask
+
+  task automatic release_command();
+    int unsigned waited;
+    release_tracker = 1'b1;
+    waited = 0;
+    while (answers == 0 && waited < 50) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(answers == 1, $sformatf("%0d answers to the register deletion", answers));
+    answers = 0;
+    hold_command = 1'b0;
+    release_tracker = 1'b0;
+    void'(passes.pop_front());
   endtask
 
   entry_ref_t first;
   entry_ref_t second;
   entry_ref_t third;
+  entry_ref_t fourth;
+  entry_ref_t fifth;
 
   initial begin
     cmd_valid = 1'b0;
     cmd = '0;
-    del_valid = 1'b0;
-    del_set = '0;
-    del_way = '0;
-    del_suspect = 1'b0;
+    suspect_valid = 1'b0;
+    suspect_set_in = '0;
+    suspect_way_in = '0;
+    pending_valid = 1'b0;
+    pending_trk = '0;
+    pending_set = '0;
+    pending_way = '0;
     evict_valid = 1'b0;
     evict_set = '0;
     evict_ways = '0;
@@ -218,35 +323,63 @@ module tb_maint_queue;
     result_map_fatal = 1'b0;
     result_held = 1'b0;
     result_deleted = 1'b1;
-    admit_ready = 1'b0;
     flushed = 1'b0;
-    retired = 1'b0;
-    first = '{set: set_t'(37), way: way_t'(2)};
-    second = '{set: set_t'(200), way: way_t'(Ways - 1)};
-    third = '{set: set_t'(5), way: way_t'(0)};
+    first = '{set: set_t'(37), way: way_t'(2), isolated: 1'b0};
+    second = '{set: set_t'(200), way: way_t'(Ways - 1), isolated: 1'b0};
+    third = '{set: set_t'(5), way: way_t'(0), isolated: 1'b1};
+    fourth = '{set: set_t'(704), way: way_t'(1), isolated: 1'b1};
+    fifth = '{set: set_t'(1023), way: way_t'(3), isolated: 1'b0};
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    // Repeat one request while the map pass is held
-    begin_case("repeated_request");
-    request(first, 6);
+    // One suspect request while the map pass is held
+    begin_case("suspect_request_held");
+    suspect_queue.push_back(first);
+    repeat (20) @(negedge clk);
+    check(suspect_queue.size() == 0, "suspect request not taken by an idle sequencer");
     drain_and_compare('{first});
     end_case();
 
-    // Repeat two requests in turn while the map pass is held
-    begin_case("two_repeated_requests");
-    request(second, 3);
-    request(third, 5);
-    drain_and_compare('{second, third});
+    // Requests of both sources wait while a register deletion keeps the sequencer busy, and
+    // then run once each, the isolated entries first
+    begin_case("requests_behind_busy_deletion");
+    start_busy_command('{op: kls_pkg::MaintDelete, set: 10'(900), way: 4'(1)});
+    suspect_queue.push_back(first);
+    suspect_queue.push_back(second);
+    pending_list.push_back(third);
+    pending_owner.push_back(trk_t'(3));
+    pending_list.push_back(fourth);
+    pending_owner.push_back(trk_t'(17));
+    repeat (BusyCycles) @(negedge clk);
+    check(suspect_queue.size() == 2 && pending_list.size() == 2,
+          "a request was taken while the sequencer was busy");
+    release_command();
+    drain_and_compare('{third, fourth, first, second});
     end_case();
 
-    // Ask again for an entry whose deletion has run
+    // A request for the same entry again after its deletion runs again
     begin_case("request_after_deletion");
-    request(first, 1);
-    drain_and_compare('{first});
-    request(first, 2);
-    drain_and_compare('{first});
+    suspect_queue.push_back(fifth);
+    drain_and_compare('{fifth});
+    suspect_queue.push_back(fifth);
+    drain_and_compare('{fifth});
+    end_case();
+
+    // A held entry isolated while the suspect table waits goes first
+    begin_case("isolated_entry_overtakes_suspect");
+    pass_ready = 1'b0;
+    suspect_queue.push_back(first);
+    repeat (5) @(negedge clk);
+    pending_list.push_back(third);
+    pending_owner.push_back(trk_t'(9));
+    suspect_queue.push_back(second);
+    drain_and_compare('{first, third, second});
+    check(suspect_taken == 7 && pending_taken == 3, $sformatf(
+          "%0d suspect and %0d isolated deletions taken, 7 and 3 expected",
+          suspect_taken,
+          pending_taken
+          ));
     end_case();
 
     `KLS_UNIT_VERDICT("tb_maint_queue")
