@@ -503,7 +503,24 @@ Errors
 
 Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported, and the corrected entry is written back. A corrected data word is written back to the array before the tracker of the read that found it retires, so a later request to the line does not find the same error again. An uncorrectable data error returns the affected beats with their poison bits set and sets those poison bits in the line's tag entry, so the line stays poisoned in the slice, in every later response and in any later memory write (WUSER). A later write of the whole line (a WriteBack, the dirty data of a snoop ack, a stash) replaces the poison bits with those of the new data. An AXI read error poisons the beats that it affects in the same way. Memory keeps poison only through its read response: a memory that stores a beat written with WUSER set must answer a later read of that beat with an error response (RRESP SLVERR), so the beat comes back poisoned and is logged as ``ErrAxiRead``. The testbench memory behaves this way. Every error is reported on the event port and in the slice's error log, and can raise the interrupt.
 
-An uncorrectable tag entry is reported as ``ErrTagFatal``, and from then on no operation hits it or allocates it. A deletion of the entry is queued for the maintenance tracker, as a deletion from the suspect table is. When no request holds the entry, the deletion runs without writeback and without back-invalidation, because the entry's address and directory state are lost, and an EvDeleted names it. A request that holds the entry, as its line or as the victim of its miss, completes from the state that its tracker recorded and writes the entry again, and the deletion then runs as any deletion does, with back-invalidation and writeback. A request that has no pass left when the error is found (it waits only for a CompAck or an I/O message) writes nothing itself. The deletion then writes the entry again from that request's record, with an EvCommit, before it runs. A request whose recorded entry holds a pool pointer completes as if the vector named every core, because the vector is not read again for it. Its CleanUnique is then answered with DataUnique, and its WriteBack leaves the vector as it is. The line of an entry deleted without writeback stays counted in the occupancy of its partition, because its partition cannot be trusted, and a pool pointer in it is lost, as below. The error is reported by every operation that reads the entry until its deletion runs.
+An uncorrectable tag entry is isolated by the first operation that reads it. That operation reports ``ErrTagFatal`` and sets the entry's deletion-map bit, so no later operation hits the entry, allocates it or reports it again. When no request holds the entry, the same operation also invalidates it and reports its EvDeleted, without writeback and without back-invalidation, because the entry's address and directory state are lost. That EvDeleted carries the opcode and tracker of the operation, and it reaches the event port before the ``ErrTagFatal`` report, which passes through the error queue. The operation itself is then run again. A set with several uncorrectable entries is isolated one entry per operation.
+
+A request that holds the entry, as its line or as the victim of its miss, completes from the state that its tracker recorded and writes the entry again. When the request retires, its tracker keeps that record and is not offered to new requests until the maintenance tracker takes the deletion. The deletion then runs as any deletion does, with back-invalidation and writeback. When the request had no pass left (it waited only for a CompAck or an I/O message), the deletion first writes the entry again from the kept record, with an EvCommit. A request whose recorded entry holds a pool pointer completes as if the vector named every core, because the vector is not read again for it. Its CleanUnique is then answered with DataUnique, and its WriteBack leaves the vector as it is.
+
+Every uncorrectable entry is therefore reported once and deleted once, with one EvDeleted. The line of an entry deleted without writeback stays counted in the occupancy of its partition, because its partition cannot be trusted, and a pool pointer in it is lost, as below. A deletion command or a suspect-table deletion for an isolated entry completes as for a deleted entry.
+
+=================================  ==========================================================
+Uncorrectable tag entry            What software sees
+=================================  ==========================================================
+held by no request                 ``ErrTagFatal`` once in the log and on the event port, one
+                                   EvDeleted from the operation that found it, occupancy and
+                                   pool entry kept until reset
+held by a request                  ``ErrTagFatal`` once, the request's EvCommit, then an
+                                   EvDeleted from the maintenance tracker after the request
+                                   retires, with writeback and back-invalidation
+held by a request with no pass     ``ErrTagFatal`` once, then an EvCommit and an EvDeleted
+left                               from the maintenance tracker after the request retires
+=================================  ==========================================================
 
 A deleted way's tag entry is not checked: its errors are neither reported nor written back and never reach the suspect table. An upset is reported once. An operation that receives a row through the bypass, because an earlier operation wrote it back, reports no error of that row. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
 
@@ -545,12 +562,12 @@ entry stays taken and counted in ``POOL_USED`` of the line's partition until res
 Suspect table
 ~~~~~~~~~~~~~
 
-Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry, and the table entry is freed. An entry whose window has passed is free. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue, so up to three reports of one cycle can count on one entry. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. When several reports of one cycle are dropped, each is counted, and the first is logged. The table offers its ``ErrSuspectFull`` to the error queue as a source of its own, and it never waits for a slot, so when the table drops reports in consecutive cycles, each of those cycles offers one report, and a report that the full queue does not take is counted in ``SLICE_ERR_DROPPED``. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry, after its EvDeleted and through the error queue, so software can add the entry to its deletion list. The entries are readable through the registers.
+Each slice keeps a suspect table of 16 entries. Every corrected tag, data or pool error (codes 1, 3 and 5) records its set and way there; a pool error records the way whose tag entry points at the vector. The third correctable error on one entry within a window of at least 2\ :sup:`20` cycles (and less than 2\ :sup:`20` + 2\ :sup:`16`) from its first requests the deletion of that entry. The table holds the request until the maintenance tracker takes it, and then frees the table entry. An entry whose window has passed is free, unless its deletion is still waiting, because such an entry never expires. Every corrected report reaches the table, including one that the full error queue drops, and reports of one cycle reach it in the order of the error queue, so up to three reports of one cycle can count on one entry. When all 16 entries are live, the new error is dropped, counted in ``SLICE_SUSPECT_OVERFLOW`` and logged as ``ErrSuspectFull`` with its set and way. When several reports of one cycle are dropped, each is counted, and the first is logged. The table offers its ``ErrSuspectFull`` to the error queue as a source of its own, and it never waits for a slot, so when the table drops reports in consecutive cycles, each of those cycles offers one report, and a report that the full queue does not take is counted in ``SLICE_ERR_DROPPED``. A deletion that the table requests is reported as ``ErrSuspectDelete`` with the set and way of the entry, after its EvDeleted and through the error queue, so software can add the entry to its deletion list. The entries are readable through the registers.
 
 Line deletion
 ~~~~~~~~~~~~~
 
-An entry is deleted by a register command or by the suspect table, and restored only by a register command. A deleted entry is never allocated, by a core miss, a stash or a fill. Deletions run one at a time on the slice's maintenance tracker, in the order in which they were requested. A deletion of a set and way follows these rules, which the protocol models check:
+An entry is deleted by a register command, by the suspect table or after it is found uncorrectable (see Errors), and restored only by a register command. A deleted entry is never allocated, by a core miss, a stash or a fill. Deletions run one at a time on the slice's maintenance tracker. Each source holds its requests until the maintenance tracker takes them, so no request is ever dropped, and no operation waits for the maintenance tracker. The tracker takes the deletions of uncorrectable entries whose holder has retired first, then the suspect table's, then register commands in the order in which they were written. A deletion of a set and way follows these rules, which the protocol models check:
 
 #. The deletion-map bit is set first, so from then on no allocation picks the entry.
 #. The deletion then takes a place in the admission order of the entry's line. It waits until the requests admitted before it that hold the way or whose line is the entry's line have retired. A request admitted after it that finds its line in the entry waits until the deletion is done, and then misses.

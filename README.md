@@ -126,12 +126,11 @@ The full-build figure comes from a run on the tree with the registered writeback
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full-build timing was measured before the fixes of the error queue, the suspect table (up to three reports a cycle), the I/O response unit and uncorrectable held entries were merged, and `make synth` was not run on this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
+- The full-build timing was measured before the fixes of the error queue, the suspect table (up to three reports a cycle), the I/O response unit and uncorrectable held entries were merged, and before uncorrectable entries were isolated at S4 by the pass that finds them. `make synth` was not run on this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
-- An uncorrectable tag entry is reported on every pass over its set until the maintenance tracker has deleted it, a few cycles later. As specified, it still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset.
+- A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
+- As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it), but no test reaches a deletion lookup whose way another tracker holds.
-- `top_full_maint_queue` fails (a listed known issue). Twelve uncorrectable tag entries of slice 0 are reported while the maintenance tracker runs a deletion that waits for a held snoop. Once the snoop is released, only the entries in sets 704 to 707 are deleted, and the other eight get no EvDeleted within 5,000 cycles. Their deletion requests appear to be dropped while the maintenance queue is full, and no later report queues them again once no operation reads the sets.
-- `top_ecc_many_sets` fails (a listed known issue). Six uncorrectable tag entries in six sets of slice 0 are read at once. The entries in sets 640 to 644 are deleted, each with one EvDeleted, but the entry in set 645 gets no EvDeleted within 3,500 cycles, although it is reported as `ErrTagFatal` twice. Its deletion request is lost, and no later report queues it again once no operation reads the set. The cause was not traced into the maintenance unit.
 - When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all eleven sources.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
