@@ -490,6 +490,35 @@ module tb_suspect;
     end_case();
   endtask
 
+  // A deletion requested in the last counting cycle of the window outlives the window
+  // The request waits for two more windows, as behind a busy maintenance tracker, while the rest
+  // of the table fills. The waiting entry is never taken for a new error, which is dropped.
+  task automatic case_late_third_waits();
+    longint first;
+    begin_case("third error at the end of the window while the deletion waits");
+    reset_dut();
+    first = tick_start(0);
+    error_at(first, 60, 6);
+    error_at(first + 1, 60, 6);
+    error_at(first + Window + Tick - 1, 60, 6);
+    step(1'b0, 0, 0, 1'b0, 1'b1);
+    check(del_valid && del_set == set_t'(60) && del_way == way_t'(6),
+          "no deletion request after a third error in the last cycle of the window");
+    idle(2 * Window);
+    step(1'b0, 0, 0, 1'b0, 1'b1);
+    check(del_valid && del_set == set_t'(60) && del_way == way_t'(6),
+          "waiting deletion request lost after its window");
+    for (int line = 1; line < Entries; line++) begin
+      step(1'b1, 70 + line, 1, 1'b0);
+    end
+    step(1'b1, 90, 2, 1'b0);
+    step(1'b0, 0, 0, 1'b0, 1'b1);
+    check(model_overflow == 1 && overflow_count == 16'd1,
+          "new error not dropped beside an entry that waits for its deletion");
+    expect_deletion(60, 6);
+    end_case();
+  endtask
+
   // Errors of one cycle on one way add up, and the drops of one cycle are all counted
   task automatic case_same_cycle();
     bit valid[Ports];
@@ -576,6 +605,7 @@ module tb_suspect;
     case_overflow();
     case_reuse_expired();
     case_held_request();
+    case_late_third_waits();
     case_same_cycle();
     case_random();
     `KLS_UNIT_VERDICT("tb_suspect")
