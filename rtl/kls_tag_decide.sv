@@ -702,9 +702,9 @@ module kls_tag_decide #(
 
     // Set the map bit of the isolated entry, and invalidate it when no tracker holds it
     s4_d.isolate_retry = isolate_retry;
+    s4_d.map_we |= isolate;
     if (isolate) begin
       s4_d.row.deleted[isolate_way] = 1'b1;
-      s4_d.map_we = 1'b1;
       if (isolate_held) begin
         s4_d.isolate_mark = 1'b1;
         s4_d.isolate_way  = isolate_way;
