@@ -138,15 +138,27 @@ module tb_maint_queue;
   bit              command_passes      [$];
   bit              hold_command = 1'b0;
 
+  // A map pass carries the set, the way, the command and the isolated flag, and every other
+  // field is zero.
+  function automatic issue_t map_pass(issue_t seen);
+    issue_t expected;
+    expected = '0;
+    expected.tracker = trk_t'(MaintTracker);
+    expected.pass = kls_pkg::PassMaint;
+    expected.op = kls_pkg::ReqDelete;
+    expected.addr = line_addr_t'(set_t'(seen.addr));
+    expected.way = seen.way;
+    expected.maint_op = kls_pkg::MaintDelete;
+    expected.isolated = seen.isolated;
+    return expected;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && pass_valid && pass_ready) begin
       passes.push_back('{set: set_t'(pass.addr), way: pass.way, isolated: pass.isolated});
       result_due.push_back(cycle + PassToResult);
       command_passes.push_back(hold_command && set_t'(pass.addr) == set_t'(cmd.set));
-      check(
-          pass.pass == kls_pkg::PassMaint && pass.tracker == trk_t'(MaintTracker) &&
-                pass.maint_op == kls_pkg::MaintDelete && !pass.discard,
-          $sformatf("map pass %p", pass));
+      check(pass == map_pass(pass), $sformatf("map pass %p, expected %p", pass, map_pass(pass)));
     end
   end
 
