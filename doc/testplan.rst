@@ -292,9 +292,6 @@ The read queue of the memory port has no point, because it has a place for every
    * - ``full_delete_queue``
      - the command queue of the deletion unit
      - ``top_review_deletion``
-   * - ``full_maint_queue``
-     - the queue of suspect and uncorrectable-entry deletions in the maintenance unit
-     - ``top_full_maint_queue``
    * - ``full_suspect_table``
      - the 16-entry suspect table
      - ``top_suspect``
@@ -353,6 +350,9 @@ These are the corner cases of the requirements.
    * - ``delete_held_way_snoops_pending``
      - the same, while snoop acks are outstanding
      - ``top_delete_mission``
+   * - ``isolate_during_deletion``
+     - a pass isolates an uncorrectable entry and reports its EvDeleted while the maintenance tracker runs a deletion
+     - ``top_full_maint_queue``
    * - ``dirty_hit_outside_mask``
      - a hit on a dirty line outside its partition's way mask
      - ``top_counters``

@@ -77,7 +77,6 @@ bind kls_slice kls_cover_slice #(
     .rsp_queue_full_i(u_rsp_out.u_rsp_fifo.full_o),
     .pull_queue_full_i(u_rsp_out.u_pull_fifo.full_o),
     .delete_queue_full_i(u_delete.u_queue.full_o),
-    .maint_queue_full_i(u_core.u_maint.u_del_queue.full_o),
     .suspect_table_full_i(&u_suspect.valid_q),
     .pool_empty_i(u_core.u_pipe.u_pool_port.u_pool.free_q == '0),
     .upgrade_start_i(u_core.u_pipe.u_decide.u_cover_decide.upgrade_start),
@@ -87,5 +86,7 @@ bind kls_slice kls_cover_slice #(
     .pool_available_i(pool_available),
     .pool_fallback_i(u_core.u_pipe.u_decide.u_cover_decide.fallback),
     .delete_retry_i(u_core.u_pipe.u_decide.u_cover_decide.delete_held),
-    .acks_pending_i(u_directory.pending_q)
+    .acks_pending_i(u_directory.pending_q),
+    .isolate_busy_i(u_core.u_pipe.event_valid_o && u_core.u_pipe.s4_q.isolate_retry &&
+                    u_core.u_pipe.s4_q.event_deleted && u_core.u_maint.busy_o)
 );

@@ -50,7 +50,6 @@ module kls_cover_slice #(
     input logic rsp_queue_full_i,
     input logic pull_queue_full_i,
     input logic delete_queue_full_i,
-    input logic maint_queue_full_i,
     input logic suspect_table_full_i,
     input logic pool_empty_i,
 
@@ -64,7 +63,10 @@ module kls_cover_slice #(
 
     // Deletions that meet a held way
     input logic                 delete_retry_i,
-    input logic [Cfg.cores-1:0] acks_pending_i[Cfg.trackers]
+    input logic [Cfg.cores-1:0] acks_pending_i[Cfg.trackers],
+
+    // Uncorrectable entries isolated while the maintenance tracker runs a deletion
+    input logic isolate_busy_i
 );
 
   `define KLS_COVER(name, expr) \
@@ -104,7 +106,6 @@ module kls_cover_slice #(
   `KLS_COVER(full_rsp_queue, rsp_queue_full_i)
   `KLS_COVER(full_pull_queue, pull_queue_full_i)
   `KLS_COVER(full_delete_queue, delete_queue_full_i)
-  `KLS_COVER(full_maint_queue, maint_queue_full_i)
   `KLS_COVER(full_suspect_table, suspect_table_full_i)
   `KLS_COVER(full_error_queue, error_dropped_i)
   `KLS_COVER(full_pool, pool_empty_i)
@@ -151,6 +152,7 @@ module kls_cover_slice #(
   end
 
   `KLS_COVER(delete_held_way_snoops_pending, delete_retry_i && snoop_acks_pending)
+  `KLS_COVER(isolate_during_deletion, isolate_busy_i)
 
   // Writebacks of a partition without reserved trackers while every tracker is taken
   logic wb_flood;
