@@ -291,29 +291,31 @@ The fault model separates transient upsets in flops and arrays from permanent de
 
 A corrected tag entry, map row or pool vector is written back by the pass that read it. A hit whose data read needed correction keeps the corrected line in a scrub register of the tag pipeline, and a scrub pass (``PassScrub``) writes it back to the data array at S4. The pass also sets the poison bits of the tag entry for every beat that could not be corrected, so that beat stays poisoned in later responses and writebacks even though its rewritten code word is now clean. The read's tracker cannot retire until the scrub pass reaches S4, so no later request to the line can read the old word. The register holds one line. An error found while it is busy is reported but not written back, so the next read reports it again. Reads of a victim or of a deleted line are not scrubbed, because the line leaves the way.
 
-An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer. When no tracker holds the way, the map pass zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. A tracker that holds the way keeps the state that its last pass left in the entry (dirty, stash and poison bits, partition and directory), which every lookup, fill and completion reports to it. Its next completion pass rebuilds the entry from that record and its line address instead of the zeroed read, and writes it back with good check bits even when the pass changes nothing. The deletion, linked behind the tracker, then finds a valid line and flushes it with back-invalidation and writeback. A holder that has no pass left retires without writing the entry. The maintenance tracker takes the record of a retiring tracker that holds its line and way, and its lookup rebuilds the entry from it, writes it with good check bits and an EvCommit, and evicts it as usual. A pool vector is not read for a rebuilt entry, so the pass treats it as naming every core and reports no pool error. When no tracker holds the way, the occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
+An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. The pass that reads it first isolates it, and no pass ever waits for the maintenance sequencer. S2 marks the undeleted uncorrectable ways of the bypassed row (``fatal_open``) and the ways that trackers hold, less the way of a tracker that retired since the S1 compare (``held_live``). S3 takes the row of S4 when S4 writes the set, drops the way of a tracker that retires in this cycle, and picks the lowest open way. The pass reports ``ErrTagFatal`` for that way and sets its map bit at S4, so every later pass sees the way deleted and reports nothing. When no tracker holds the way, the pass also zeroes the entry and reports EvDeleted, without a writeback or a snoop. The event port carries one tag change per cycle, so such a pass gives up its own work and is retried, as is a pass that finds a second open way. A lookup, fill or completion is retried like any other (the S2 compare of the next pass then leaves out the retried fill's way), a scrub pass is issued again, and a map pass is offered again by ``kls_maint``. A map pass is retried after any isolation, so its own map write never meets the isolation's.
+
+A tracker that holds the way keeps the state that its last pass left in the entry (dirty, stash and poison bits, partition and directory), which every lookup, fill and completion reports to it. Its next completion pass rebuilds the entry from that record and its line address instead of the zeroed read, and writes it back with good check bits even when the pass changes nothing. At S4 the isolating pass names the set and way to the trackers, and the tracker that holds it, or the one that retires in that cycle, sets its pending bit and notes the way. A retired tracker keeps its line, way and record, and while its pending bit is set it is not offered to the ingress. ``kls_maint`` takes the lowest retired tracker with a pending bit, clears the bit and keeps the slot (``keep_valid_o``) until that deletion ends. The deletion's map pass (marked ``isolated``) finds the way unheld and uncorrectable, and the holder compare names the retired tracker. The maintenance tracker takes its record at admission, and its lookup rebuilds the entry from it, writes it with good check bits and an EvCommit, and evicts it as usual. A deletion that finds the entry already written back by the holder's completion deletes that line as any other, and one that finds it invalid reports EvDeleted at once. When no record matches, a last map pass (marked ``discard``) zeroes the entry and reports EvDeleted. A deletion of any source that waits for a holder with a pending bit takes the record as the holder retires, as before, and clears the bit. A pool vector is not read for a rebuilt entry, so the pass treats it as naming every core and reports no pool error. When no tracker holds the way, the occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 
 Eleven sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool, the suspect table, which reports its drops, and the maintenance sequencer, which reports the deletions of the suspect table. Their order is that of ``err_source_e`` in ``kls_pkg``, whose last member sizes the queue, and ``kls_slice`` places each report at its source's index, so you add a source by naming it in the enumeration and driving its index. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops three.
 
-``ErrSuspectFull`` comes straight from the registered ``overflow_o`` of ``kls_suspect``, which is high for one cycle after each cycle with drops, so the table offers one report per such cycle and holds none back. A report that finds no slot is counted in ``SLICE_ERR_DROPPED`` as any other. ``ErrSuspectDelete`` is the last source. Each queued deletion request of ``kls_maint`` carries its source, and a deletion from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
+``ErrSuspectFull`` comes straight from the registered ``overflow_o`` of ``kls_suspect``, which is high for one cycle after each cycle with drops, so the table offers one report per such cycle and holds none back. A report that finds no slot is counted in ``SLICE_ERR_DROPPED`` as any other. ``ErrSuspectDelete`` is the last source. A deletion that ``kls_maint`` took from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
 
 Suspect table
 -------------
 
-The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It holds 16 flip-flop entries per slice. The slice feeds it ahead of the error queue, from the corrected tag, data and pool reports (codes 1, 3 and 5) with their set and way, so a report that the full queue drops is still counted. The three reports are registered first, as the queue registers them, and the table takes up to three in one cycle on its ports, in the queue's order. Each port sees the entries that the ports before it counted or allocated, so three reports of one cycle on one way request its deletion. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``, and the slice logs ``ErrSuspectFull`` with the set and way of the first report dropped in that cycle (``overflow_set_o``, ``overflow_way_o``). Deletion requests go to the maintenance sequencer, which takes them when its queue of internal requests has room. A read port returns any entry to ``SLICE_SUSPECT``, addressed by bits 5:2 of the APB address, and the count goes to ``SLICE_SUSPECT_OVERFLOW``.
+The suspect table (``kls_suspect``) finds ways that keep showing correctable errors, so that their lines can be deleted. It holds 16 flip-flop entries per slice. The slice feeds it ahead of the error queue, from the corrected tag, data and pool reports (codes 1, 3 and 5) with their set and way, so a report that the full queue drops is still counted. The three reports are registered first, as the queue registers them, and the table takes up to three in one cycle on its ports, in the queue's order. Each port sees the entries that the ports before it counted or allocated, so three reports of one cycle on one way request its deletion. A report that matches a live entry counts on it, and the third report on an entry requests the deletion of its set and way (``del_valid_o``, ``del_ready_i``). The entry is freed once the request is taken, and an offered request stays unchanged until then. A report that matches nothing takes the lowest free entry. When all 16 entries are live, the report is dropped and counted by the saturating 16-bit ``overflow_count_o``, and the slice logs ``ErrSuspectFull`` with the set and way of the first report dropped in that cycle (``overflow_set_o``, ``overflow_way_o``). The table holds its request until the maintenance sequencer takes it, and an entry with a request pending never expires. A read port returns any entry to ``SLICE_SUSPECT``, addressed by bits 5:2 of the APB address, and the count goes to ``SLICE_SUSPECT_OVERFLOW``.
 
 Expiry needs no divider. A free-running 21-bit cycle counter gives the time in ticks of 2^16 cycles (its upper five bits), and each entry keeps the tick of its first report. The entry expires when the current tick is more than 16 ticks past its own, unless its deletion waits. A report therefore counts when it comes at most W cycles after the first report on its entry, where W lies between 2^20 and 2^20 + 2^16 - 1 cycles, depending on where in its tick the first report fell. The unit testbench (``front_suspect`` in ``make test``) checks both ends of that range.
 
 Maintenance tracker and line deletion
 -------------------------------------
 
-The last tracker of each slice (47) is never given to the ingress. ``kls_maint`` uses it to delete lines and to evict lines in the background, one operation at a time. It takes register commands from the queue in ``kls_delete`` first, then deletions from its own four-entry queue (uncorrectable tag entries and the suspect table), then background evictions. A command runs only after the initialization sweep. A command whose way lies past the build's ways is answered with ``NOT_SERVED``.
+The last tracker of each slice (47) is never given to the ingress. ``kls_maint`` uses it to delete lines and to evict lines in the background, one operation at a time. Every source holds its requests until ``kls_maint`` takes them, so none is dropped. It takes the deletions of isolated entries whose holder has retired first, then the suspect table's requests, then register commands from the queue in ``kls_delete``, then background evictions. A command runs only after the initialization sweep. A command whose way lies past the build's ways is answered with ``NOT_SERVED``.
 
 Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in a field of its own (``maint_op``) of the pass record. At S3 a delete sets the way's map bit and a restore clears it. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
 
 A deletion then goes on as follows.
 
-#. An invalid or uncorrectable entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. An invalid entry whose way is already deleted, in a good map row, is left as it is. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``.
+#. An invalid entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. So is an uncorrectable one, which the map pass isolates as any pass does before it is offered again. An invalid or uncorrectable entry whose way is already deleted, in a good map row, is left as it is, unless the pass deletes an isolated entry. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``.
 #. A valid line is handed to the maintenance tracker as a ``ReqDelete`` of its address. It links behind the trackers of the same line, so it waits until every earlier request to the line has retired, and later requests wait behind it.
 #. A way that a tracker holds, such as a fill in progress, is handed over in the same way, with the line of the holder (the line that the way will hold) and its partition. ``kls_maint`` finds the holder through a compare of every tracker's set and held way, which it reads in the cycle of the S4 result. The deletion thus links behind the holder, the fill completes before its line is flushed, and a request to that line admitted after the deletion waits for it and then misses. When the holder has retired by S4, the deletion starts again with a map pass.
 #. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup sleeps until that tracker retires, as a lookup whose line is another miss's victim does, so it takes no pipeline slot while it waits. The holder is the tracker whose set and held way match the maintenance command's in the cycle of S3, or the pass in S4. A holder that retired between S1 and S3 leaves no tracker to wait for, and the lookup is then retried once.
