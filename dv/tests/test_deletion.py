@@ -664,6 +664,107 @@ async def fatal_tags_in_many_sets(dut):
 
 
 @cocotb.test()
+async def fatal_tags_in_one_set(dut):
+    """Two uncorrectable entries of one set, read by one miss, are reported and deleted once each."""
+    env = await start(dut, 521, "tag_fatal_one_set")
+    set_index = 650
+    lines = [line_in(0, set_index, number) for number in range(3)]
+    env.prefill(lines)
+    for line in lines[:2]:
+        await env.run(0, RS, line)
+        await env.run(0, EV, line)
+    await settle(env)
+    places = [place_of(env, line) for line in lines[:2]]
+    env.log.info("bad entries at %s", places)
+
+    # Break both entries and let one miss read the set
+    model(env).expect_error(Err.TAG_FATAL, 8)
+    for place in places:
+        await inject(env, flip_tag, *place, bits=2)
+    since = env.cycle
+    await env.run(1, RS, lines[2])
+    await wait_error(env, Err.TAG_FATAL, len(places))
+    await settle(env)
+    deleted = sorted((event.set, event.way) for event in events(env, 0, EventKind.DELETED, since))
+    reports = sorted((event.err_set, event.err_way) for event in env.errors_seen(Err.TAG_FATAL))
+    env.log.info("EvDeleted %s, ErrTagFatal %s", deleted, reports)
+    expected = sorted(place[1:] for place in places)
+    env.check(deleted == expected, f"EvDeleted {deleted}, expected {expected}")
+    env.check(reports == expected, f"ErrTagFatal {reports}, expected one report of each of {expected}")
+    env.check(place_of(env, lines[2]) not in places, f"new line placed in bad entry {place_of(env, lines[2])}")
+    await env.finish()
+
+
+@cocotb.test()
+async def held_fatal_tags_behind_busy_deletion(dut):
+    """Entries held by ReadUniques turn uncorrectable while a deletion waits for a held snoop.
+
+    Core 2's ReadUniques take four modified lines, and their DataUniques are held 600 cycles in
+    the ring, so each tracker holds its way with no pass left. The maintenance tracker meanwhile
+    deletes another line and waits for its snoop. The four tags are then broken and read by misses
+    of other lines. Each tracker retires while the maintenance tracker is busy, and every entry
+    must still be deleted once, with back-invalidation, after the snoop is released.
+    """
+    env = await start(dut, 522, "held_fatal_busy")
+    owned = line_in(0, 700, 0)
+    lines = [line_in(0, 670 + number, 0) for number in range(4)]
+    others = [line_in(0, 670 + number, 1) for number in range(4)]
+    env.prefill([owned] + lines + others)
+    for line in lines:
+        await env.run(1, RU, line)
+    await env.run(0, RU, owned)
+    await settle(env)
+    places = [place_of(env, line) for line in lines]
+    owner_place = place_of(env, owned)
+
+    # Leave core 2's trackers waiting for their CompAcks
+    env.delays["data"] = (600, 600)
+    uniques = [env.request(2, RU, line) for line in lines]
+    await env.until(lambda: all(txn.answered_at_port is not None for txn in uniques), 3000,
+                    "the DataUniques to core 2")
+    env.delays["data"] = (1, 10)
+
+    # Keep the maintenance tracker on the owned line behind a held snoop
+    port = env.ports[0]
+    port.ready_probability["snp"] = 0.0
+    await env.regs.send_maintenance(owner_place[0], OP_DELETE, *owner_place[1:])
+    await env.cycles(30)
+
+    # Break the held entries and read their sets
+    model(env).expect_error(Err.TAG_FATAL, 16)
+    since = env.cycle
+    for place in places:
+        await inject(env, flip_tag, *place, bits=2)
+    probes = [env.request(3, RS, other) for other in others]
+    await wait_error(env, Err.TAG_FATAL, len(lines))
+    await env.wait(uniques, 3000)
+    await env.cycles(200)
+    early = events(env, 0, EventKind.DELETED, since)
+    env.log.info("%d ErrTagFatal and %d EvDeleted while the maintenance tracker waits",
+                 len(env.errors_seen(Err.TAG_FATAL)), len(early))
+    env.check(not early, f"held entries deleted before their deletion could run: {early}")
+
+    # Release the snoop and let every deletion run
+    port.ready_probability["snp"] = 1.0
+    await env.regs.collect_maintenance(owner_place[0])
+    await env.wait(probes, 5000)
+    await env.until(lambda: len(events(env, 0, EventKind.DELETED, since)) > len(lines), 5000,
+                    "the EvDeleted of every held entry")
+    await settle(env)
+    deleted = sorted((event.set, event.way) for event in events(env, 0, EventKind.DELETED, since))
+    expected = sorted([owner_place[1:]] + [place[1:] for place in places])
+    env.log.info("EvDeleted %s", deleted)
+    env.check(deleted == expected, f"EvDeleted {deleted}, expected {expected}")
+    env.check(len(env.errors_seen(Err.TAG_FATAL)) == len(lines),
+              f"{len(env.errors_seen(Err.TAG_FATAL))} ErrTagFatal reports for {len(lines)} entries")
+    for line in lines:
+        env.check(not env.cores[2].holds(line), f"core 2 still holds line {line:#x} of a deleted entry")
+        await env.until(lambda line=line: env.memory_line(line) == env.golden.value(line), 1000,
+                        f"the dirty data of line {line:#x} reaching memory")
+    await env.finish()
+
+
+@cocotb.test()
 async def uncorrectable_map_row(dut):
     """An uncorrectable deletion-map row makes the set unusable until a command rewrites it."""
     env = await start(dut, 515, "map_fatal")
