@@ -964,6 +964,13 @@ module kls_tracker #(
             entry.state = kls_core_pkg::TrkReady;
           end
         end
+        // Drop a retired tracker's record one cycle later, unless an isolated entry needs it
+        kls_core_pkg::TrkFree: begin
+          if (!pending_q[index] && !isolate_match[index] &&
+              !(keep_valid_i && keep_trk_i == trk_t'(index))) begin
+            entry = '0;
+          end
+        end
         default: begin
         end
       endcase
