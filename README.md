@@ -159,7 +159,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - `kls_tracker_order` and `kls_tracker_wb` still write out their own lowest-set-bit function instead of using the library encoder `kls_first_set`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
 - The `pnr` target is not written yet, so the layout is not measured.
-- An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
+- An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. `top_ecc_held_busy` covers four such ReadUniques that retire while the maintenance tracker waits for a snoop, so their trackers keep the records until it is free. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
 - The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order and the directory decision, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
 - The formal job `wdrr` (a known issue in `make formal`) finds that with weights 4:2:1:1 a partition can wait more than 16 cycles for the first grant after its queue was empty. The partition had used its once-per-round boost and its quantum, its queue emptied for a cycle and filled again, and the other partitions then spent their budgets first. The same job with the bound raised to 18 cycles also fails. `top_targets` probes partition 3 every 50 to 150 cycles, so it does not reach this case.
 - Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
