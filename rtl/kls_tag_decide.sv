@@ -11,6 +11,7 @@ module kls_tag_decide #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic init_done_i,
 
     // Configuration
     input part_cfg_t part_cfg_i[Cfg.partitions],
@@ -346,6 +347,10 @@ module kls_tag_decide #(
       .Cfg    (Cfg),
       .entry_t(tag_entry_t)
   ) u_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (s3_q.valid && !s3_q.init),
+      .init_done_i        (init_done_i),
       .pass_i             (s3_q.op.pass),
       .op_i               (s3_q.op.op),
       .core_i             (s3_q.op.core),
@@ -436,6 +441,10 @@ module kls_tag_decide #(
   kls_tag_hazard #(
       .Cfg(Cfg)
   ) u_hazard (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s3_q.valid && !s3_q.init),
+      .init_done_i(init_done_i),
       .lookup_i(lookup),
       .hit_i(hit),
       .fill_i(fill),
@@ -593,7 +602,7 @@ module kls_tag_decide #(
 
     way_bit = way_mask_t'(1) << entry_way;
 
-    // A background eviction, marked in the transaction id, ends in an invalidating EvCommit
+    // A background eviction ends in an invalidating EvCommit
     // Report alloc only for a core miss, because a stash fill is counted as a stash
     if (commit && delete_fill) begin
       s4_d.row.tags[entry_way]  = '0;
@@ -601,7 +610,7 @@ module kls_tag_decide #(
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
       // A background eviction of an entry isolated meanwhile ends as its deletion
-      s4_d.event_deleted = !s3_q.op.txn[0] || row.deleted[entry_way] ||
+      s4_d.event_deleted = !s3_q.op.background_evict || row.deleted[entry_way] ||
           (isolate && isolate_way == entry_way);
       s4_d.event_written = !s4_d.event_deleted;
       s4_d.event_way = entry_way;
