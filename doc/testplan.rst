@@ -445,7 +445,7 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
      - two corrected errors of one entry, then a third after the suspect table's window, which must not delete it
      - 2^20 + 2^16 idle cycles with the port monitors stopped
    * - ``top_suspect_late_third``
-     - a third corrected error about 200 cycles before 2^20 cycles from the first, while the maintenance tracker is busy and six other deletions fill its queue, which must still delete the entry once
+     - a third corrected error about 200 cycles before 2^20 cycles from the first, while the maintenance tracker is busy and six other deletions wait for it, which must still delete the entry once
      - about 2^20 + 2^16 idle cycles with the port monitors stopped, in two stretches
    * - ``top_targets``
      - the throughput, latency, bandwidth and fairness targets of the README
