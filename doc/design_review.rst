@@ -418,8 +418,40 @@ The move of the buffer read to S2, deletion requests that are never dropped and 
      - Severity
      - Fix
      - Covered by
+   * - 22
+     - An earlier plan let a pass that finds an uncorrectable tag sleep on a full maintenance queue. A deletion on the maintenance tracker waits for miss M, which holds way 3 of set 17, and M's fill finds way 6 of the set uncorrectable while the queue is full of requests for that entry, so M waits for the queue that only the deletion drains. Freed queue entries also woke sleepers that no longer needed them, and the others never woke.
+     - hang
+     - The pass that finds an uncorrectable tag isolates the entry at its own S4: it sets the map bit, and when no tracker holds the way it also invalidates the tag and reports the deletion. A held entry is deleted from its holder's record after the holder retires, from a pending bit per tracker. No pass waits on the maintenance queue, and register commands and suspect-table deletions stay with their source until the queue takes them.
+     - ``test_deletion_queue.fill_finds_fatal_way_behind_waiting_deletion`` (``top_delete_fill_fatal``), ``test_full_queues.uncorrectable_entries_behind_busy_deletion`` (``top_full_maint_queue``), ``test_deletion.fatal_tags_in_many_sets`` (``top_ecc_many_sets``)
+   * - 23
+     - A read finds line X in writeback entry E, and the copy out of E is made by a later pass that recorded E at the lookup. E frees after its last W beat, a miss takes it for victim Z, and the copy reads Z's line as X. A pass that is replayed and keeps the entry it recorded before the replay does the same.
+     - data corruption
+     - The lookup pass reads the entry that its S1 compare found at S2 and copies the line into its own slot through the line queue. A replayed pass compares again and never reads an entry recorded before the replay.
+     - ``test_dbuf_review.forward_replayed_at_last_write_beat`` (``top_dbuf_review_forward``). The test crowds the line queue with victim and I/O read lines around the lookup, but a replay is not visible at the ports, so it cannot show that the lookup was replayed.
+   * - 24
+     - The reader held that pulled core lines carry no poison, so a WriteBack of a line with a poisoned beat either loses the mark or keeps a stale one.
+     - data corruption (as reported)
+     - Not a fault of the design. The core write-data channel carries a poison bit per beat, and a write of the whole line replaces the poison bits of the tag entry with those of its data.
+     - ``test_dbuf_review.poisoned_line_written_back`` (``top_dbuf_review_poison_wb``)
+   * - 25
+     - The beats of a stash land in tracker T's slot first. The owner's older dirty ack data arrives later through the line queue and lands on top of them, and the stash writes the owner's stale line.
+     - data corruption
+     - A request that writes a whole line (an I/O write or a stash, permitted or not) drops the dirty data of its own snoop acks and never writes it into a slot.
+     - ``test_dbuf_review.stash_over_late_dirty_ack`` (``top_dbuf_review_stash_ack``); ``test_io.stash_over_dirty_owned_line`` (``top_io_stash``)
    * - 26
      - Partition 0 is backlogged at weight 8 and fifteen partitions at weight 1 each send one request every 17 cycles. Each request finds its queue idle and is boosted, so partition 0 receives 2 grants in 17 against its share of 8 in 23.
      - fairness (full build)
      - Every boosted grant is charged to the deficit, and a partition in debt takes no boost. The first request of an idle partition in debt is boosted only after 8 cycles, so the next paced request finds its queue busy and waits for its turn in the round. The deficit never falls below -1.
      - Unit testbench ``front_wdrr_share`` and ``front_wdrr_share_verilator`` (that traffic on the full build, each share within 3% of its weighted max-min share); formal jobs ``wdrr`` and ``wdrr_reach`` (an idle partition's first grant within 11 cycles at any weights, small build); ``test_targets.target_idle_partition_grant`` (``top_targets``)
+   * - 27
+     - Back-to-back passes read a set in the four cycles before the first pass's corrected tag write lands, and each reports the error, so one upset can reach the suspect table's count of three.
+     - minor
+     - A tag error is reported only by a pass whose entry the bypass does not replace.
+     - ``test_deletion_queue.upset_read_on_four_consecutive_cycles`` (``top_upset_four_hits``)
+   * - 28
+     - The third correctable error on an entry comes late in the window while the maintenance queue is busy, and the entry is judged expired and replaced, so its deletion is lost.
+     - minor
+     - A suspect entry with a deletion pending never expires.
+     - ``test_deletion_queue.third_error_late_in_window_behind_busy_tracker`` (``top_suspect_late_third``); unit testbench ``front_suspect`` (a deletion requested in the last cycle of the window)
+
+The slice does not use the data buffer yet, so the tests of rows 23 to 25 run on its flop line buffers and writeback data.

@@ -250,6 +250,15 @@ Full queues and buffers
 Each point is a cycle in which the queue or buffer has no free place.
 The read queue of the memory port has no point, because it has a place for every tracker and the maintenance tracker never reads memory, so at most 47 of its 48 places can be taken.
 
+The ingress buffer fills only when the partition reserves take nearly all of it.
+A partition may take a shared entry only while it holds fewer shared entries than remain free, so k partitions that flood the buffer can take every shared entry only when there are at most 2^k - 1 of them, or 2^(k+1) - 2 when a core and an I/O request of one partition can arrive in the same cycle.
+With the reset values (two reserved entries per partition, 56 shared) four partitions can take at most 53 of the 56 shared entries, or 54 with such pairs, so the buffer never fills.
+``top_full_ingress`` therefore reserves 16 entries for each partition and floods Evicts from all four while the core response channel is held, which also fills the dataless response queue.
+
+The write queue of the memory port fills only when the memory takes write addresses ahead of their data.
+The AXI memory model takes two by default, so a held W channel soon holds AW as well.
+``top_full_w_queue`` lets the memory take up to 64 addresses while W is held.
+
 .. list-table::
    :header-rows: 1
 
@@ -258,7 +267,7 @@ The read queue of the memory port has no point, because it has a place for every
      - Tests
    * - ``full_ingress``
      - the 64-entry request buffer of the ingress
-     - none, known miss
+     - ``top_full_ingress``
    * - ``full_trackers``
      - every tracker taken
      - ``top_counters``, ``top_review2_wb_bound``, ``top_review_stream``
@@ -270,10 +279,10 @@ The read queue of the memory port has no point, because it has a place for every
      - ``top_full_queues``
    * - ``full_mem_write_queue``
      - the write queue of the memory port
-     - none, known miss
+     - ``top_full_w_queue``
    * - ``full_wb_write_queue``
      - the write queue of the writeback buffer
-     - none, known miss
+     - none, unreachable (known miss)
    * - ``full_snoop_queue``
      - the snoop queue of the directory
      - ``top_random_backpressure``
@@ -285,7 +294,7 @@ The read queue of the memory port has no point, because it has a place for every
      - ``top_random_backpressure``
    * - ``full_rsp_queue``
      - the dataless response queue
-     - none, known miss
+     - ``top_full_ingress``
    * - ``full_pull_queue``
      - the pull queue of the response unit
      - ``top_random_backpressure``
@@ -368,6 +377,7 @@ Reset
 
 A reset is in traffic when a request, response or snoop of its kind moved in the 16 cycles before it, or, for memory, when an AXI burst was open.
 The first-cycle points are a request accepted in the first cycle the ports open after such a reset.
+With eight I/O requests open a port can stay quiet for tens of cycles, so ``top_io_reset`` asserts reset in the cycle after an I/O request is accepted rather than at a fixed cycle.
 
 .. list-table::
    :header-rows: 1
@@ -397,22 +407,19 @@ The first-cycle points are a request accepted in the first cycle the ports open 
 Missed cover points
 ~~~~~~~~~~~~~~~~~~~
 
-The points below are still missed.
-Each is listed with its reason in ``dv/cover/known_misses.txt``, which the report reads, so it prints them as known misses and does not fail on them.
+The point below is missed.
+It is listed with its reason in ``dv/cover/known_misses.txt``, which the report reads, so it prints the point as a known miss and does not fail on it.
 Any other missed point still fails ``make coverage``, and so does a known miss that a run hits, until it leaves the list.
 
-* ``full_ingress``: ``writebacks_with_responses_held`` (``top_full_queues``) sends 192 WriteBacks from two partitions while the core response channel is held for 1,500 cycles. Request ready falls for both partitions, but the 64-entry buffer never fills, and the cause was not found.
-* ``full_rsp_queue``: the same test holds the core response channel while the WriteBacks wait for their responses, but the dataless response queue never fills, and the cause was not found.
-* ``full_mem_write_queue``: ``memory_writes_held`` (``top_full_queues``) holds AXI W ready low for 1,500 cycles under a stream of misses with dirty victims, but the write queue of the memory port never fills. Holding B in the same test fills the pending-write table.
-* ``full_wb_write_queue``: the same test holds AXI AW ready low for 1,500 cycles, but the write queue of the writeback buffer never fills.
-* ``reset_in_io_traffic``: ``reset_with_io_in_flight`` (``top_io_reset``) hit it on the tree where the coverage flow was built, before the review fixes and the back-to-back I/O response unit were merged. On the merged tree the test still passes, but it no longer resets the slice with an I/O transfer in the cover point's window, and the cause was not traced.
-* ``io_access_first_cycle_after_reset``: the same test, on the merged tree, no longer sends an I/O request in the first open cycle after a reset in I/O traffic, and the cause was not traced.
+* ``full_wb_write_queue``: the point cannot be reached. The write queue of the writeback buffer has 16 places, as many as the buffer has entries, and holds only committed entries that wait for their write address. Whenever the queue is not empty at the start of a cycle, the write-address candidate register of the memory port either takes its head in that cycle or already holds another committed entry that has left the queue. A sixteenth queued entry would then need 17 entries in use, so at most 15 wait in the queue.
 
 Long tests
 ----------
 
 The tests below run longest.
-Their sizes are those of ``dv/tests``, and none of them changes a figure of the product: the fairness window stays 20,000 cycles and the suspect table's window stays 2^20 cycles.
+Their sizes are those of ``dv/tests``, and none of them changes a figure of the product: the fairness window stays 20,000 cycles, and both builds keep the suspect table's window of 2^20 cycles.
+Only ``top_suspect_window`` runs on a harness of its own, ``kls_tb_small_window``, which sets the configuration field ``suspect_tick_shift`` to 8 instead of 16, so the window lasts 16 to 17 ticks of 256 cycles.
+The unit testbench ``front_suspect`` checks both ends of the shipped window of 2^20 to 2^20 + 2^16 - 1 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -435,6 +442,9 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
    * - ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``
      - modified lines leave a core only through snoops, so the runs go on where a WriteBack fault would stop the others
      - 48 lines, and 48 lines at twelve per set, 20,000 cycles each
+   * - ``top_dbuf_review_pool_evicts``
+     - the traffic of ``top_random_backpressure`` with more shared reads, every holder of a line under a pool pointer evicting it back to back and the dataless responses ready a quarter of the time, so a vector often empties while an earlier Evict's RspWbComp is still due
+     - 24 lines, 20,000 cycles
    * - ``top_pool_random``
      - random sharing in four partitions with pool quotas of 1 to 4 entries and two-way masks, so lines fall back and pool entries are reused
      - 48 lines
@@ -443,10 +453,10 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
      - 48 lines, 5,000 cycles
    * - ``top_suspect_window``
      - two corrected errors of one entry, then a third after the suspect table's window, which must not delete it
-     - 2^20 + 2^16 idle cycles with the port monitors stopped
+     - idles with the port monitors stopped until 5,352 cycles after the first error (the longest window of the harness, 4,352 cycles, and 1,000 more)
    * - ``top_suspect_late_third``
-     - a third corrected error about 200 cycles before 2^20 cycles from the first, while the maintenance tracker is busy and six other deletions wait for it, which must still delete the entry once
-     - about 2^20 + 2^16 idle cycles with the port monitors stopped, in two stretches
+     - a third corrected error about 200 cycles before the window of the harness ends, while the maintenance tracker is busy and six other deletions wait for it, which must still delete the entry once
+     - idles with the port monitors stopped until 2,000 cycles after the longest window of the harness (4,352 cycles)
    * - ``top_targets``
      - the throughput, latency, bandwidth and fairness targets of the README
      - fairness over 20,000 cycles
@@ -454,13 +464,13 @@ Their sizes are those of ``dv/tests``, and none of them changes a figure of the 
      - the isolation target, a replayed trace alone and beside three streaming partitions
      - one trace, replayed twice
 
-Coverage runs and run time
---------------------------
+Coverage runs
+-------------
 
 ``make coverage`` runs every unit testbench that ``make test`` runs under Verilator, and the top-level tests listed in ``dv/coverage.list``.
 They were chosen from coverage runs of 33 of the small build's top-level tests, for the cover points and lines that each one hits alone, against its run time.
 The runs that were left out of the list added one branch and no line or cover point to it.
-These top-level tests have not been run under coverage: ``top_random_hot_lines``, ``top_random_set_conflicts``, ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``, ``top_pool_random``, ``top_io_random``, ``top_reset_mid_traffic``, ``top_review2``, every case of ``top_review`` but two, ``top_targets``, ``top_isolation`` and ``top_suspect_window``.
+These top-level tests have not been run under coverage: ``top_random_hot_lines``, ``top_random_set_conflicts``, ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``, ``top_pool_random``, ``top_io_random``, ``top_reset_mid_traffic``, ``top_review2``, every case of ``top_review`` but two, ``top_targets``, ``top_isolation``, ``top_suspect_window`` and the five ``top_dbuf_review`` tests.
 Every test left out still runs in ``make test`` on the simulator.
 Of the long tests above, only ``top_random_backpressure`` runs under coverage, because it alone fills the response unit's and the directory's queues.
 
@@ -485,10 +495,59 @@ Of the long tests above, only ``top_random_backpressure`` runs under coverage, b
 
 These figures were taken on a shared eight-core machine whose load average stayed between 40 and 60 during the run, so every wall time in the table is several times what the same run takes on an idle machine, and the processor time is inflated too.
 They were measured on 46 runs, before ``top_forwarding_entry`` joined the list.
-A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list, and the coverage figures of the README come from that run.
+A later CI run on a clean clone of the merged tree, on an otherwise idle eight-core machine, took 918 s for the 49 runs of the list, and the coverage figures of the README come from that run. The run of ``make coverage JOBS=3`` in the table of Run time in CI below, on a later tree without the newest top-level tests, gave 99.5% of lines (3,230 of 3,245), 99.0% of branches (1,137 of 1,149) and 82 of 88 cover points with the six known misses of that tree.
 
-The runs are independent and each uses one core, so on two cores ``make coverage`` takes about half its processor time, 42 minutes by this measurement, and less on an idle machine.
-On eight idle cores it is bound by the shared build and the longest run rather than by the processor time.
-``.ci/run`` runs ``make coverage`` after ``make test``.
-``make test`` took 724 s on eight jobs in a CI run, so it needs at most 97 minutes of processor time, and at most about 48 minutes on two cores.
-The time of ``make mutants`` was not measured with this list, so the two-hour limit on two cores is an estimate without it.
+Run time in CI
+--------------
+
+``.ci/run`` runs lint and elaboration, then ``make mutants``, ``make coverage``, ``make test`` and ``make formal``, one after another.
+It aims at half an hour on eight cores and must finish within two hours on two.
+Every stage spreads its runs over ``JOBS`` jobs, the number of cores, and lint and elaboration run their units side by side.
+
+The test runner starts the longest runs first.
+It takes the seconds that a test took at its last run into the same output folder (``build/test-times.tsv`` for ``make test``), else the test's ``cost`` option, else a thirtieth of its time-out.
+A clean clone has no recorded times, so every test of ``dv/tests.list`` that runs for more than about a minute carries a ``cost``, and so does ``top_random_backpressure`` in ``dv/coverage.list``.
+The costs are the seconds of one run on a loaded machine, and only their order matters.
+
+``make coverage`` runs 23 unit testbenches under Verilator that ``make test`` also runs, with the same testbench, seed and checks and only the coverage counters added.
+In CI, ``make test TEST_REUSE=build/coverage`` counts a passing run of ``make coverage`` for the test of the same name when it ran the same kind, file list, top, seed, module and test cases on the same sources (a digest of ``Makefile``, ``rtl``, ``dv``, ``syn`` and ``tools``).
+Such a test is reported as passed with the output folder that ran it, and the others run as usual, so the count of ``make test`` stays the same.
+The top-level tests of ``make coverage`` run on Verilator and those of ``make test`` on the simulator, whose four-state checks Verilator does not make, so those runs are not shared.
+
+``top_suspect_window`` took 503 s in a CI run on a clean clone, nearly all of it spent idling through the window of 2^20 cycles.
+On its own harness (see Long tests) it took 20 s.
+``top_suspect_late_third`` runs on the same harness and took 9 s, where it took 222 s on the build's harness.
+The random tests keep their lengths, because no coverage was measured at any shorter length.
+
+The figures below were measured on this tree on the shared eight-core machine while other jobs held its load average between 25 and 45, so every time is longer than on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Measured
+     - Command
+   * - Lint
+     - 323 s with the units one after another, 153 s with three at a time
+     - ``make lint``, ``make -j3 --output-sync=target lint``
+   * - Elaboration
+     - 11 s
+     - ``make elab``
+   * - Mutants
+     - 256 s on three jobs for the 51 rows and their 19 clean runs, 645 s of processor time. 49 rows were killed, and the two waived rows survived.
+     - ``python3 dv/mutants/run.py`` with the units of ``MUTANT_UNITS`` and ``--jobs 3``
+   * - Tests
+     - 126 tests in two runs on two and three jobs. 122 passed and the four known issues failed. The test times add up to 6,775 s and their processor time to 4,190 s.
+     - ``python3 dv/run_tests.py``
+   * - Formal
+     - 99 s on one job, of which ``err_queue`` and ``wdrr`` took 31 s and 37 s
+     - ``make formal JOBS=1``
+   * - Coverage
+     - 1,699 s on three jobs for the 49 runs and their shared build (96 s), 3,802 s of processor time. 48 runs passed and ``top_full_maint_queue`` failed as a known issue. The 23 unit testbenches took 1,112 s of it.
+     - ``make coverage JOBS=3``
+
+On two cores the tests would take about 2,860 s if each took as long as in these runs, and about 1,730 s if they took the processor time that they used here, without the 23 unit testbenches that ``make coverage`` runs first.
+Coverage would take between half its processor time (1,900 s) and one and a half times its wall time on three jobs (2,550 s), the mutants about six minutes, lint at most 323 s and the proofs at most 99 s.
+CI on two cores is therefore estimated at 70 to 105 minutes, within the two-hour limit.
+That is an estimate from the recorded times, not a run on a two-core machine, and the time that ``.ci/run`` takes to install its packages was not measured.
+On eight cores the tests of these runs would take 867 s if scheduled longest first, and the CI time on eight idle cores was not measured after these changes, so the half-hour aim is not shown to be met.

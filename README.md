@@ -69,9 +69,10 @@ make formal   # formal proofs at small sizes; ends with "formal: N passed, N fai
 make coverage # line, branch and cover-point coverage of the small build under Verilator (CI)
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
+make pnr      # layout of the listed units, with an equivalence proof of each (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs and coverage.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants, coverage, test and the formal proofs. It runs `make test TEST_REUSE=build/coverage`, which counts the passing coverage runs of the unit testbenches that `make test` would run the same way on the same sources instead of running them again (`doc/testplan.rst`, Run time in CI).
 
 ## Measured results
 
@@ -95,8 +96,10 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.19 cycles (+8.5%), met with the contract below | `make test` (`top_isolation`) |
 | Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
 | Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
-| Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
+| Cover points of `doc/testplan.rst` | every one hit | 82 of 88 at the last full run, with 6 listed known misses, of which 5 have since got tests and 1 is unreachable (see Known issues) | `make coverage` |
+| Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
+| Unit layouts at 320 MHz, slow and fast corners (four units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +921.4 ps, worst hold slack +33.7 ps | `make pnr` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
 
@@ -135,6 +138,23 @@ The full-build figure comes from a run on the tree with the registered writeback
 | `u_core.u_pipe.s4_q` | +316 ps | `u_core.u_pipe.s4_q` |
 | `u_data_array` bank macros (`wd_in`) | +326 ps | `u_core.u_pipe.s4_q` |
 
+## Layout
+
+The block is laid out unit by unit, because both builds are far past 40,000 cells (5.67 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on two cores. The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup or hold slack at either corner, or a proof that did not end with exit 0.
+
+The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
+
+| Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Flow time | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | 69 s | proved |
+| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 68 s | proved, x as don't care |
+| `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 47 s | proved |
+| `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 159 s | proved |
+
+Every figure was measured by `make pnr` on this tree. The cells after layout leave out fill and tap cells, and no unit holds a memory macro. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. These were the second attempts of all four units. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`.
+
+The other units of the slice have not been laid out yet (the tag pipeline, trackers, data array with its macros, pool, directory, memory port, response and I/O units, stash, deletion, maintenance and registers), and neither have the slice and the top. The config takes a unit's macros from `UNIT_MACROS_<unit>`, but no unit with macros has been run, and the equivalence check does not handle macros yet.
+
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
@@ -154,15 +174,18 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
-- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree: with it, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles.
+- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree. With it, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles, the case of `top_dbuf_review_fill_poison`. It also failed `top_random_backpressure` on two Evicts of one pooled line. The reference model bound the commit that empties a pool vector to the first open Evict of the partition instead of the last, which the outcome rules make the one that emptied it, and so flagged a correct order. The model is corrected, and `top_dbuf_review_pool_evicts` sends such Evicts back to back under backpressure.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
-- The `pnr` target is not written yet, so the layout is not measured.
+- The layout covers four units only (see Layout), each with ideal neighbours at its ports. No path between units, across the slice or through a memory macro has been placed and routed.
+- The reference of `kls_suspect_full` for the equivalence checker names one x (at `Index`), so that unit is proved with an x of the RTL allowed to take any value. The source of the x was not traced.
+- The equivalence proofs of `make pnr` let the RTL's registers power up in any state that serves and do not pair the registers one to one. They give no clock-crossing or glitch check, and no synthesis stages are given to the checker as hints.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. `top_ecc_held_busy` covers four such ReadUniques that retire while the maintenance tracker waits for a snoop, so their trackers keep the records until it is free. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
 - The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order, the directory decision and the idle partition's first grant in the small build, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
 - No upper bound is proved on the wait of a request whose queue was empty for fewer than 16 cycles. In the small build at weights 4:2:1:1 such a request can go 16 cycles without a grant (`wdrr_short_reach`). PDR gave no answer within 600 s for a bound of 40 cycles, and BMC from reset stalls after about 24 cycles.
 - In the full build an idle partition's first request is picked within 24 cycles, which exceeds the 16 of the requirement when more than seven other partitions are boosted in the same cycles. That bound is checked by an assertion in simulation and is not proved.
 - The boost after 8 cycles of an idle partition in debt is reached by the formal jobs only. In `front_wdrr_share` the paced partitions are backlogged after their first request, and the chained probes of `top_targets` cannot show at the ports whether partition 3 was in debt.
-- Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
-- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). That is over the half-hour aim, and the two-hour limit on a two-core machine is not shown to hold.
-- `make test` runs over the ten-minute aim (1,041 s on eight jobs). The slowest are `top_suspect_window` (503 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
+- One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
+- The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
+- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). Since then the suspect window test runs on a harness with a short window, the long tests start first on a clean clone, and CI runs the unit testbenches under Verilator once. CI was not run again on an idle machine, so the half-hour aim on eight cores is not shown to be met, and the two-hour limit on two cores rests on an estimate from the run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI).
+- `make test` ran over the ten-minute aim (1,041 s on eight jobs) in that CI run. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
