@@ -301,9 +301,6 @@ The AXI memory model takes two by default, so a held W channel soon holds AW as 
    * - ``full_delete_queue``
      - the command queue of the deletion unit
      - ``top_review_deletion``
-   * - ``full_maint_queue``
-     - the queue of suspect and uncorrectable-entry deletions in the maintenance unit
-     - ``top_full_maint_queue``
    * - ``full_suspect_table``
      - the 16-entry suspect table
      - ``top_suspect``
@@ -362,6 +359,9 @@ These are the corner cases of the requirements.
    * - ``delete_held_way_snoops_pending``
      - the same, while snoop acks are outstanding
      - ``top_delete_mission``
+   * - ``isolate_during_deletion``
+     - a pass isolates an uncorrectable entry and reports its EvDeleted while the maintenance tracker runs a deletion
+     - ``top_full_maint_queue``
    * - ``dirty_hit_outside_mask``
      - a hit on a dirty line outside its partition's way mask
      - ``top_counters``
@@ -455,7 +455,7 @@ The unit testbench ``front_suspect`` checks both ends of the shipped window of 2
      - two corrected errors of one entry, then a third after the suspect table's window, which must not delete it
      - idles with the port monitors stopped until 5,352 cycles after the first error (the longest window of the harness, 4,352 cycles, and 1,000 more)
    * - ``top_suspect_late_third``
-     - a third corrected error about 200 cycles before the window of the harness ends, while the maintenance tracker is busy and six other deletions fill its queue, which must still delete the entry once
+     - a third corrected error about 200 cycles before the window of the harness ends, while the maintenance tracker is busy and six other deletions wait for it, which must still delete the entry once
      - idles with the port monitors stopped until 2,000 cycles after the longest window of the harness (4,352 cycles)
    * - ``top_targets``
      - the throughput, latency, bandwidth and fairness targets of the README
