@@ -505,6 +505,8 @@ Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable
 
 An uncorrectable tag entry is reported as ``ErrTagFatal``, and from then on no operation hits it or allocates it. A deletion of the entry is queued for the maintenance tracker, as a deletion from the suspect table is. When no request holds the entry, the deletion runs without writeback and without back-invalidation, because the entry's address and directory state are lost, and an EvDeleted names it. A request that holds the entry, as its line or as the victim of its miss, completes from the state that its tracker recorded and writes the entry again, and the deletion then runs as any deletion does, with back-invalidation and writeback. A request that has no pass left when the error is found (it waits only for a CompAck or an I/O message) writes nothing itself. The deletion then writes the entry again from that request's record, with an EvCommit, before it runs. A request whose recorded entry holds a pool pointer completes as if the vector named every core, because the vector is not read again for it. Its CleanUnique is then answered with DataUnique, and its WriteBack leaves the vector as it is. The line of an entry deleted without writeback stays counted in the occupancy of its partition, because its partition cannot be trusted, and a pool pointer in it is lost, as below. The error is reported by every operation that reads the entry until its deletion runs.
 
+The data of the writeback entries waits in a data buffer whose words carry the same SECDED code as the data array. A word with a single-bit error is corrected where the line is read, and the read is logged as ``ErrBufCorrected``. A word with an uncorrectable error poisons its beat in the line that is read, which then goes on poisoned like any poisoned line, and the read is logged as ``ErrBufPoisoned``. One report is made per read of a line, an uncorrectable error taking precedence. The ``set`` field of the report holds the buffer slot (48 to 63 for the writeback entries 0 to 15), and the ``way`` field the reader: 0 for a read that takes a line from a writeback entry into a tracker, 2 for the AXI W channel. The buffer is not written back and its errors do not reach the suspect table, because a slot holds a line only until its write or copy is done.
+
 A deleted way's tag entry is not checked: its errors are neither reported nor written back and never reach the suspect table. An upset is reported once. An operation that receives a row through the bypass, because an earlier operation wrote it back, reports no error of that row. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
 
 ==================  =====  ===============================================
@@ -527,13 +529,15 @@ ErrBadWriteData     13     write data that no pull asked for, or an I/O write be
                            out of its place
 ErrSuspectFull      14     suspect table full, error dropped
 ErrSuspectDelete    15     entry deleted by the suspect table
+ErrBufCorrected     16     single-bit error in the data buffer corrected
+ErrBufPoisoned      17     uncorrectable error in the data buffer, beat poisoned
 ==================  =====  ===============================================
 
 Malformed input never hangs the slice: it is dropped and logged.
 
 Several units of a slice can report errors in the same cycle. The slice queues every report of a
 cycle, with its set and way, and sends the queued reports on the event port one per cycle, oldest
-first. Reports of the same cycle are queued in the order tag, data, core write data, I/O write data, ack, directory, memory, ingress, pool, suspect table overflow (``ErrSuspectFull``), suspect table deletion (``ErrSuspectDelete``), so the reports of one unit keep their order. A bad core write-data line and a bad I/O write beat in the same cycle therefore give two ``ErrBadWriteData`` reports. The queue holds eight reports. A
+first. Reports of the same cycle are queued in the order tag, data, core write data, I/O write data, ack, directory, memory, ingress, pool, suspect table overflow (``ErrSuspectFull``), suspect table deletion (``ErrSuspectDelete``), data buffer, so the reports of one unit keep their order. A bad core write-data line and a bad I/O write beat in the same cycle therefore give two ``ErrBadWriteData`` reports. The queue holds eight reports. A
 report that arrives while it is full is dropped and counted in the slice's ``SLICE_ERR_DROPPED``
 register, which the register map document describes (section Slice status).
 

@@ -335,7 +335,7 @@ Each slice has the block below.
      - Meaning
    * - ``0x000``
      - ``SLICE_ERR``
-     - 3:0
+     - 4:0
      - ``CODE``
      - RO
      - 0

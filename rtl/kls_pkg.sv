@@ -138,23 +138,25 @@ package kls_pkg;
   } event_e;
 
   // Error codes of the error log and of error events
-  typedef enum logic [3:0] {
-    ErrNone          = 4'd0,
-    ErrTagCorrected  = 4'd1,
-    ErrTagFatal      = 4'd2,
-    ErrDataCorrected = 4'd3,
-    ErrDataPoisoned  = 4'd4,
-    ErrPoolCorrected = 4'd5,
-    ErrPoolFatal     = 4'd6,
-    ErrMapCorrected  = 4'd7,
-    ErrMapFatal      = 4'd8,
-    ErrAxiRead       = 4'd9,
-    ErrAxiWrite      = 4'd10,
-    ErrBadOpcode     = 4'd11,
-    ErrBadAck        = 4'd12,
-    ErrBadWriteData  = 4'd13,
-    ErrSuspectFull   = 4'd14,
-    ErrSuspectDelete = 4'd15
+  typedef enum logic [4:0] {
+    ErrNone          = 5'd0,
+    ErrTagCorrected  = 5'd1,
+    ErrTagFatal      = 5'd2,
+    ErrDataCorrected = 5'd3,
+    ErrDataPoisoned  = 5'd4,
+    ErrPoolCorrected = 5'd5,
+    ErrPoolFatal     = 5'd6,
+    ErrMapCorrected  = 5'd7,
+    ErrMapFatal      = 5'd8,
+    ErrAxiRead       = 5'd9,
+    ErrAxiWrite      = 5'd10,
+    ErrBadOpcode     = 5'd11,
+    ErrBadAck        = 5'd12,
+    ErrBadWriteData  = 5'd13,
+    ErrSuspectFull   = 5'd14,
+    ErrSuspectDelete = 5'd15,
+    ErrBufCorrected  = 5'd16,
+    ErrBufPoisoned   = 5'd17
   } err_e;
 
   // Error report sources of a slice, in queue order
@@ -171,6 +173,7 @@ package kls_pkg;
     ErrSourcePool,
     ErrSourceSuspectFull,
     ErrSourceSuspectDelete,
+    ErrSourceBuffer,
     ErrSourceCount
   } err_source_e;
 

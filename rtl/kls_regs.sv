@@ -359,7 +359,7 @@ module kls_regs #(
       end
       RegPartStashPermit: read_image[Partitions-1:0] = part_cfg_q[decode.part].stash_permit;
       RegSliceErr: begin
-        read_image[3:0] = err_code[decode.slice];
+        read_image[4:0] = err_code[decode.slice];
         read_image[ErrWayLsb+:WayWidth] = err_way[decode.slice];
         read_image[ErrSetLsb+:SetWidth] = err_set[decode.slice];
         read_image[ErrValidBit] = err_valid[decode.slice];

@@ -139,6 +139,8 @@ class Err(enum.IntEnum):
     BAD_WRITE_DATA = 13
     SUSPECT_FULL = 14
     SUSPECT_DELETE = 15
+    BUF_CORRECTED = 16
+    BUF_POISONED = 17
 
 
 def cluster_of(core):

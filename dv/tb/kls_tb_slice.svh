@@ -208,7 +208,7 @@
   assign s``S``_axi_rready = axi_r_ready[S]; \
   \
   logic                    s``S``_event_valid; \
-  logic [3:0]              s``S``_event_err; \
+  logic [4:0]              s``S``_event_err; \
   logic [SetWidth-1:0]     s``S``_event_err_set; \
   logic [WayWidth-1:0]     s``S``_event_err_way; \
   logic [2:0]              s``S``_event_kind; \

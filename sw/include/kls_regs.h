@@ -113,7 +113,7 @@
 
 #define KLS_SLICE_ERR(slice)            (KLS_SLICE_BASE(slice) + 0x000u)
 #define KLS_SLICE_ERR_CODE_SHIFT        0
-#define KLS_SLICE_ERR_CODE_MASK         0x0000000Fu
+#define KLS_SLICE_ERR_CODE_MASK         0x0000001Fu
 #define KLS_SLICE_ERR_WAY_SHIFT         8
 #define KLS_SLICE_ERR_WAY_MASK          0x00000F00u
 #define KLS_SLICE_ERR_SET_SHIFT         16
@@ -197,5 +197,7 @@
 #define KLS_ERR_BAD_WRITE_DATA          13u
 #define KLS_ERR_SUSPECT_FULL            14u
 #define KLS_ERR_SUSPECT_DELETE          15u
+#define KLS_ERR_BUF_CORRECTED           16u
+#define KLS_ERR_BUF_POISONED            17u
 
 #endif
