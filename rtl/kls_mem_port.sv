@@ -49,21 +49,14 @@ module kls_mem_port #(
     input  logic [LineAddrWidth-1:0] wb_alloc_addr_i,
     output logic [   EntryWidth-1:0] wb_alloc_idx_o,
 
-    // Writeback data
-    input  logic                             wb_fill_valid_i,
-    input  logic [           EntryWidth-1:0] wb_fill_idx_i,
-    input  logic [   kls_pkg::LineWidth-1:0] wb_fill_data_i,
-    input  logic [kls_pkg::BeatsPerLine-1:0] wb_fill_poison_i,
-    input  logic                             wb_lb_valid_i,
-    input  logic [           EntryWidth-1:0] wb_lb_idx_i,
-    input  logic [         TrackerWidth-1:0] wb_lb_trk_i,
-    output logic [         TrackerWidth-1:0] lb_trk_o,
-    input  logic [   kls_pkg::LineWidth-1:0] lb_data_i,
-    input  logic [kls_pkg::BeatsPerLine-1:0] lb_poison_i,
-    input  logic                             wb_ack_valid_i,
-    input  logic [           EntryWidth-1:0] wb_ack_idx_i,
-    input  logic [   kls_pkg::LineWidth-1:0] wb_ack_data_i,
-    input  logic [kls_pkg::BeatsPerLine-1:0] wb_ack_poison_i,
+    // Lines written into the entries' buffer slots
+    input  logic                      wb_fill_valid_i,
+    input  logic [    EntryWidth-1:0] wb_fill_idx_i,
+    input  logic                      wb_lb_valid_i,
+    input  logic [    EntryWidth-1:0] wb_lb_idx_i,
+    input  logic                      wb_ack_valid_i,
+    input  logic [    EntryWidth-1:0] wb_ack_idx_i,
+    output logic [Cfg.wb_entries-1:0] wb_ack_seen_o,
 
     // Writeback commit
     input  logic                  wb_commit_valid_i,
@@ -79,11 +72,20 @@ module kls_mem_port #(
     output logic                             cmp_wb_hit_o,
     output logic [           EntryWidth-1:0] cmp_wb_idx_o,
     output logic [   Cfg.pending_writes-1:0] cmp_pw_vec_o,
-    input  logic [           EntryWidth-1:0] wb_rd_idx_i,
-    output logic [   kls_pkg::LineWidth-1:0] wb_rd_data_o,
-    output logic [kls_pkg::BeatsPerLine-1:0] wb_rd_poison_o,
+    input  logic [   kls_pkg::LineWidth-1:0] fwd_line_i,
+    input  logic [kls_pkg::BeatsPerLine-1:0] fwd_line_poison_i,
     output logic                             pw_done_valid_o,
     output logic [         PendingWidth-1:0] pw_done_idx_o,
+
+    // Entry lines read from the data buffer for AXI W
+    output logic                          w_rd_valid_o,
+    output logic [        EntryWidth-1:0] w_rd_idx_o,
+    input  logic                          w_rd_ready_i,
+    input  logic                          w_beat_valid_i,
+    input  logic [kls_pkg::BeatWidth-1:0] w_beat_data_i,
+    input  logic                          w_beat_poison_i,
+    input  logic                          w_beat_last_i,
+    output logic                          w_beat_ready_o,
 
     // AXI4 master
     output logic    axi_aw_valid_o,
@@ -123,8 +125,6 @@ module kls_mem_port #(
   // A beat sent to the line buffer is readable two cycles after it is presented.
   localparam int unsigned DoneDelay = 3;
 
-  // Cycles from the writeback-entry compare at S1 to the forwarded read at S4
-  localparam int unsigned CompareLead = 3;
 
   typedef logic [BeatIndexWidth-1:0] beat_index_t;
 
@@ -141,19 +141,14 @@ module kls_mem_port #(
   end
 
   // Writeback buffer
-  logic        issue_valid;
-  wb_idx_t     issue_idx;
-  line_addr_t  issue_addr;
-  logic        issue_ready;
-  wb_idx_t     beat_entry;
-  beat_index_t beat_index;
-  beat_t       beat_data;
-  logic        beat_poison;
-  logic        write_done;
-  wb_idx_t     write_done_idx;
-  logic        issue_cand_valid_q;
-  wb_idx_t     issue_cand_idx_q;
-  line_addr_t  issue_cand_addr_q;
+  logic       issue_valid;
+  wb_idx_t    issue_idx;
+  line_addr_t issue_addr;
+  logic       issue_ready;
+  logic       write_done;
+  wb_idx_t    write_done_idx;
+  logic       issue_cand_valid_q;
+  line_addr_t issue_cand_addr_q;
 
   kls_wb_buffer #(
       .Cfg(Cfg)
@@ -168,18 +163,11 @@ module kls_mem_port #(
       .alloc_idx_o   (wb_alloc_idx_o),
       .fill_valid_i  (wb_fill_valid_i),
       .fill_idx_i    (wb_fill_idx_i),
-      .fill_data_i   (wb_fill_data_i),
-      .fill_poison_i (wb_fill_poison_i),
       .lb_valid_i    (wb_lb_valid_i),
       .lb_idx_i      (wb_lb_idx_i),
-      .lb_trk_i      (wb_lb_trk_i),
-      .lb_trk_o      (lb_trk_o),
-      .lb_data_i     (lb_data_i),
-      .lb_poison_i   (lb_poison_i),
       .ack_valid_i   (wb_ack_valid_i),
       .ack_idx_i     (wb_ack_idx_i),
-      .ack_data_i    (wb_ack_data_i),
-      .ack_poison_i  (wb_ack_poison_i),
+      .ack_seen_o    (wb_ack_seen_o),
       .commit_valid_i(wb_commit_valid_i),
       .commit_idx_i  (wb_commit_idx_i),
       .commit_write_i(wb_commit_write_i),
@@ -188,17 +176,10 @@ module kls_mem_port #(
       .cmp_addr_i    (cmp_addr_i),
       .cmp_hit_o     (cmp_wb_hit_o),
       .cmp_idx_o     (cmp_wb_idx_o),
-      .rd_idx_i      (wb_rd_idx_i),
-      .rd_data_o     (wb_rd_data_o),
-      .rd_poison_o   (wb_rd_poison_o),
       .issue_valid_o (issue_valid),
       .issue_idx_o   (issue_idx),
       .issue_addr_o  (issue_addr),
       .issue_ready_i (issue_ready),
-      .beat_idx_i    (beat_entry),
-      .beat_index_i  (beat_index),
-      .beat_data_o   (beat_data),
-      .beat_poison_o (beat_poison),
       .done_valid_i  (write_done),
       .done_idx_i    (write_done_idx)
   );
@@ -273,7 +254,6 @@ module kls_mem_port #(
 
   always_ff @(posedge clk_i) begin
     if (issue_ready) begin
-      issue_cand_idx_q  <= issue_idx;
       issue_cand_addr_q <= issue_addr;
     end
   end
@@ -300,19 +280,32 @@ module kls_mem_port #(
   assign axi_aw_valid_o = aw_valid_q;
   assign axi_aw_o = aw_q;
 
-  // Stream write beats in address order
-  logic    w_queue_ready;
-  logic    w_queue_valid;
-  wb_idx_t w_queue_head;
-  logic    w_queue_full;
-  logic    w_queue_empty;
-  logic [$clog2(Entries+1)-1:0] w_queue_count;
-  logic    w_load;
-  logic    w_last_load;
-  beat_index_t w_beat_q;
-  logic    w_valid_q;
-  axi_w_t  w_q;
-  wb_idx_t w_entry_q;
+  // Request each entry's line from the data buffer in commit order
+  // The write queue and the address candidate keep commit order, so the lines come in the order
+  // of their write addresses. The read starts at the commit, with the first request bypassing the
+  // queue, to hide the buffer's read latency behind the address issue.
+  logic                            w_queue_ready;
+  logic                            w_queue_valid;
+  wb_idx_t                         w_queue_head;
+  logic                            w_queue_full;
+  logic                            w_queue_empty;
+  logic    [$clog2(Entries+1)-1:0] w_queue_count;
+  logic                            w_commit;
+  logic                            w_direct;
+  logic                            w_request;
+  logic    [$clog2(Entries+1)-1:0] w_addressed_q;
+  logic                            w_addressed;
+  logic                            w_sent_ready;
+  logic                            w_sent_valid;
+  wb_idx_t                         w_sent_head;
+  logic                            w_sent_full;
+  logic                            w_sent_empty;
+  logic    [$clog2(Entries+1)-1:0] w_sent_count;
+  logic                            w_load;
+  logic                            w_last_load;
+  logic                            w_valid_q;
+  axi_w_t                          w_q;
+  wb_idx_t                         w_entry_q;
 
   kls_fifo #(
       .T    (wb_idx_t),
@@ -320,44 +313,75 @@ module kls_mem_port #(
   ) u_w_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(aw_load),
+      .push_valid_i(w_commit && !w_direct),
       .push_ready_o(w_queue_ready),
-      .push_data_i (issue_cand_idx_q),
+      .push_data_i (wb_commit_idx_i),
       .pop_valid_o (w_queue_valid),
-      .pop_ready_i (w_last_load),
+      .pop_ready_i (w_rd_ready_i),
       .pop_data_o  (w_queue_head),
       .full_o      (w_queue_full),
       .empty_o     (w_queue_empty),
       .count_o     (w_queue_count)
   );
 
-  assign w_load      = w_queue_valid && (!w_valid_q || axi_w_ready_i);
-  assign w_last_load = w_load && (w_beat_q == beat_index_t'(Beats - 1));
-  assign beat_entry  = w_queue_head;
-  assign beat_index  = w_beat_q;
+  assign w_commit     = wb_commit_valid_i && wb_commit_write_i;
+  assign w_direct     = w_commit && !w_queue_valid && w_rd_ready_i;
+  assign w_rd_valid_o = w_queue_valid || w_commit;
+  assign w_rd_idx_o   = w_queue_valid ? w_queue_head : wb_commit_idx_i;
+  assign w_request    = w_rd_valid_o && w_rd_ready_i;
+
+  // Keep the requested entries until their last beat leaves
+  kls_fifo #(
+      .T    (wb_idx_t),
+      .Depth(Entries)
+  ) u_w_sent (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(w_request),
+      .push_ready_o(w_sent_ready),
+      .push_data_i (w_rd_idx_o),
+      .pop_valid_o (w_sent_valid),
+      .pop_ready_i (w_last_load),
+      .pop_data_o  (w_sent_head),
+      .full_o      (w_sent_full),
+      .empty_o     (w_sent_empty),
+      .count_o     (w_sent_count)
+  );
+
+  // Count the lines whose address has gone and whose last beat has not
+  // A line's beats wait for its address, so that an entry never frees before its write is issued.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_addressed_q <= '0;
+    end else begin
+      w_addressed_q <= w_addressed_q + $bits(w_addressed_q)'(aw_load) -
+          $bits(w_addressed_q)'(w_last_load);
+    end
+  end
+
+  assign w_addressed    = w_addressed_q != '0 || aw_load;
+
+  // Stream the beats to AXI W
+  assign w_beat_ready_o = w_addressed && (!w_valid_q || axi_w_ready_i);
+  assign w_load         = w_beat_valid_i && w_beat_ready_o;
+  assign w_last_load    = w_load && w_beat_last_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
-      w_beat_q  <= '0;
-    end else begin
-      if (!w_valid_q || axi_w_ready_i) begin
-        w_valid_q <= w_load;
-      end
-      if (w_load) begin
-        w_beat_q <= w_beat_q + 1'b1;
-      end
+    end else if (!w_valid_q || axi_w_ready_i) begin
+      w_valid_q <= w_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (w_load) begin
       w_q       <= '0;
-      w_q.data  <= beat_data;
+      w_q.data  <= w_beat_data_i;
       w_q.strb  <= '1;
-      w_q.last  <= w_last_load;
-      w_q.user  <= beat_poison;
-      w_entry_q <= w_queue_head;
+      w_q.last  <= w_beat_last_i;
+      w_q.user  <= w_beat_poison_i;
+      w_entry_q <= w_sent_head;
     end
   end
 
@@ -543,9 +567,7 @@ module kls_mem_port #(
   assign mem_rd_done_trk_o   = done_trk_q[DoneDelay-1];
   assign mem_rd_done_error_o = done_error_q[DoneDelay-1];
 
-  // Copy a line from its writeback entry
-  // The entry was in use at the S1 compare. Its data changes only after it frees, is reserved
-  // again at S3 and takes victim data at S5, which lands at the end of this cycle at the earliest.
+  // Copy a line that the pipeline read from its writeback entry
   logic    forward;
   logic    forward_valid_q;
   trk_t    forward_trk_q;
@@ -565,8 +587,8 @@ module kls_mem_port #(
   always_ff @(posedge clk_i) begin
     if (forward) begin
       forward_trk_q    <= mem_rd_trk_i;
-      forward_data_q   <= wb_rd_data_o;
-      forward_poison_q <= wb_rd_poison_o;
+      forward_data_q   <= fwd_line_i;
+      forward_poison_q <= fwd_line_poison_i;
     end
   end
 
@@ -628,7 +650,7 @@ module kls_mem_port #(
 
   logic unused_status;
   assign unused_status = w_queue_full ^ w_queue_empty ^ (^w_queue_count) ^ read_full ^
-      read_empty ^ (^read_count);
+      read_empty ^ (^read_count) ^ w_sent_full ^ w_sent_empty ^ (^w_sent_count) ^ (^issue_idx);
 
 `ifndef SYNTHESIS
   // Reads open per tracker
@@ -644,27 +666,6 @@ module kls_mem_port #(
       end
       if (read_request) begin
         read_open_q[mem_rd_trk_i] <= 1'b1;
-      end
-    end
-  end
-
-  // Cycles since each entry's data last changed
-  int unsigned data_age[Entries];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        data_age[entry] <= CompareLead;
-      end
-    end else begin
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if ((wb_fill_valid_i && wb_fill_idx_i == wb_idx_t'(entry)) ||
-            (wb_lb_valid_i && wb_lb_idx_i == wb_idx_t'(entry)) ||
-            (wb_ack_valid_i && wb_ack_idx_i == wb_idx_t'(entry))) begin
-          data_age[entry] <= 0;
-        end else if (data_age[entry] < CompareLead) begin
-          data_age[entry] <= data_age[entry] + 1;
-        end
       end
     end
   end
@@ -723,21 +724,18 @@ module kls_mem_port #(
                    mem_rd_valid_i |-> read_ready && !read_open_q[mem_rd_trk_i])
   else $error("kls_mem_port: second read for tracker %0d", mem_rd_trk_i);
 
-  // Forwarded data is the data seen by the compare
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   forward |-> data_age[wb_rd_idx_i] >= CompareLead)
-  else
-    $error(
-        "kls_mem_port: line %h forwarded from entry %0d, whose data changed since the compare",
-        mem_rd_addr_i,
-        wb_rd_idx_i
-    );
-  assert property (@(posedge clk_i) disable iff (!rst_ni) forward |-> !$isunknown(wb_rd_idx_i))
-  else $error("kls_mem_port: forward from an unknown entry");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) forward |-> !$isunknown(
+      {fwd_line_i, fwd_line_poison_i}
+  ))
+  else $error("kls_mem_port: forward of an unknown line");
 
   // Queue bounds
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_load |-> w_queue_ready)
-  else $error("kls_mem_port: write beat queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_commit |-> w_queue_ready)
+  else $error("kls_mem_port: write line queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_request |-> w_sent_ready)
+  else $error("kls_mem_port: requested line queue overflow");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_load |-> w_sent_valid)
+  else $error("kls_mem_port: write beat of no requested entry");
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q |-> w_q.strb == '1)
   else $error("kls_mem_port: partial write strobe");
 `endif

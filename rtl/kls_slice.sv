@@ -172,6 +172,54 @@ module kls_slice #(
   line_t lb_ack_data;
   poison_t lb_ack_poison;
 
+  // Data buffer
+  localparam int unsigned BufSlots = Cfg.trackers + Cfg.wb_entries;
+  localparam int unsigned BufSlotWidth = kls_pkg::clog2_min1(BufSlots);
+
+  typedef logic [BufSlotWidth-1:0] buf_slot_t;
+
+  logic buf_rd_valid;
+  wb_idx_t buf_rd_idx;
+  logic [Cfg.wb_entries-1:0] buf_busy;
+  logic [BufSlots-1:0] buf_slot_busy;
+  line_t buf_rd_data;
+  poison_t buf_rd_poison;
+  logic buf_rd_used;
+  line_t fwd_line;
+  poison_t fwd_line_poison;
+  logic line_avail;
+  logic line_avail2;
+  logic line_reserve;
+  logic wb_lb_reserve;
+  logic w_rd_valid;
+  wb_idx_t w_rd_idx;
+  logic w_rd_ready;
+  logic w_beat_valid;
+  beat_t w_beat_data;
+  logic w_beat_poison;
+  logic w_beat_last;
+  logic w_beat_ready;
+  logic buf_error_valid;
+  logic buf_error_uncorrectable;
+  buf_slot_t buf_error_slot;
+  logic [1:0] buf_error_reader;
+
+  logic [kls_pkg::BeatsPerLine-1:0] buf_rbeat_ready;
+  logic [kls_pkg::BeatsPerLine-1:0] buf_iobeat_ready;
+  logic buf_cline_ready;
+  poison_t buf_rd_stored;
+  logic buf_core_rd_ready;
+  logic buf_core_valid;
+  line_t buf_core_data;
+  poison_t buf_core_poison;
+  logic buf_io_rd_ready;
+  logic buf_io_valid;
+  beat_t buf_io_data;
+  logic [1:0] buf_io_index;
+  logic buf_io_poison;
+  logic buf_io_last;
+  logic unused_buffer;
+
   // Memory port
   logic mem_rd_valid;
   trk_t mem_rd_trk;
@@ -217,9 +265,7 @@ module kls_slice #(
   logic cmp_wb_hit;
   wb_idx_t cmp_wb_idx;
   pw_vec_t cmp_pw_vec;
-  wb_idx_t wb_rd_idx;
-  line_t wb_rd_data;
-  poison_t wb_rd_poison;
+  logic [Cfg.wb_entries-1:0] wb_ack_seen;
   logic pw_done_valid;
   pw_idx_t pw_done_idx;
   logic mem_error_valid;
@@ -452,9 +498,18 @@ module kls_slice #(
       .cmp_wb_hit_i       (cmp_wb_hit),
       .cmp_wb_idx_i       (cmp_wb_idx),
       .cmp_pw_vec_i       (cmp_pw_vec),
-      .wb_rd_idx_o        (wb_rd_idx),
-      .wb_rd_data_i       (wb_rd_data),
-      .wb_rd_poison_i     (wb_rd_poison),
+      .buf_rd_valid_o     (buf_rd_valid),
+      .buf_rd_idx_o       (buf_rd_idx),
+      .buf_busy_i         (buf_busy),
+      .buf_rd_data_i      (buf_rd_data),
+      .buf_rd_poison_i    (buf_rd_poison),
+      .buf_rd_used_o      (buf_rd_used),
+      .fwd_line_o         (fwd_line),
+      .fwd_line_poison_o  (fwd_line_poison),
+      .line_avail_i       (line_avail),
+      .line_avail2_i      (line_avail2),
+      .line_reserve_o     (line_reserve),
+      .wb_lb_reserve_o    (wb_lb_reserve),
       .pw_done_valid_i    (pw_done_valid),
       .pw_done_idx_i      (pw_done_idx),
       .snp_avail_i        (snp_avail),
@@ -663,18 +718,11 @@ module kls_slice #(
       .wb_alloc_idx_o     (wb_alloc_idx),
       .wb_fill_valid_i    (wb_fill_valid),
       .wb_fill_idx_i      (wb_fill_idx),
-      .wb_fill_data_i     (wb_fill_data),
-      .wb_fill_poison_i   (wb_fill_poison),
       .wb_lb_valid_i      (wb_lb_valid),
       .wb_lb_idx_i        (wb_lb_idx),
-      .wb_lb_trk_i        (wb_lb_trk),
-      .lb_trk_o           (lb_wb_trk),
-      .lb_data_i          (lb_wb_data),
-      .lb_poison_i        (lb_wb_poison),
       .wb_ack_valid_i     (wb_ack_valid),
       .wb_ack_idx_i       (wb_ack_idx),
-      .wb_ack_data_i      (wb_ack_data),
-      .wb_ack_poison_i    (wb_ack_poison),
+      .wb_ack_seen_o      (wb_ack_seen),
       .wb_commit_valid_i  (wb_commit_valid),
       .wb_commit_idx_i    (wb_commit_idx),
       .wb_commit_write_i  (wb_commit_write),
@@ -684,11 +732,18 @@ module kls_slice #(
       .cmp_wb_hit_o       (cmp_wb_hit),
       .cmp_wb_idx_o       (cmp_wb_idx),
       .cmp_pw_vec_o       (cmp_pw_vec),
-      .wb_rd_idx_i        (wb_rd_idx),
-      .wb_rd_data_o       (wb_rd_data),
-      .wb_rd_poison_o     (wb_rd_poison),
+      .fwd_line_i         (fwd_line),
+      .fwd_line_poison_i  (fwd_line_poison),
       .pw_done_valid_o    (pw_done_valid),
       .pw_done_idx_o      (pw_done_idx),
+      .w_rd_valid_o       (w_rd_valid),
+      .w_rd_idx_o         (w_rd_idx),
+      .w_rd_ready_i       (w_rd_ready),
+      .w_beat_valid_i     (w_beat_valid),
+      .w_beat_data_i      (w_beat_data),
+      .w_beat_poison_i    (w_beat_poison),
+      .w_beat_last_i      (w_beat_last),
+      .w_beat_ready_o     (w_beat_ready),
       .axi_aw_valid_o     (axi_aw_valid_o),
       .axi_aw_o           (axi_aw_o),
       .axi_aw_ready_i     (axi_aw_ready_i),
@@ -707,6 +762,113 @@ module kls_slice #(
       .error_valid_o      (mem_error_valid),
       .error_o            (mem_error)
   );
+
+  // Data buffer for the writeback entries
+  // An entry's slot follows the trackers' slots. A victim line that comes after the entry's ack
+  // data is dropped and gives its line-queue place back.
+  function automatic buf_slot_t entry_slot(wb_idx_t index);
+    return buf_slot_t'(Cfg.trackers) + buf_slot_t'(index);
+  endfunction
+
+  logic victim_dropped;
+
+  assign victim_dropped = wb_fill_valid && wb_ack_seen[wb_fill_idx];
+  assign buf_busy = buf_slot_busy[BufSlots-1:Cfg.trackers];
+  assign lb_wb_trk = wb_lb_trk;
+
+  kls_data_buf #(
+      .Cfg(Cfg)
+  ) u_data_buf (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .rbeat_valid_i        (1'b0),
+      .rbeat_slot_i         ('0),
+      .rbeat_index_i        ('0),
+      .rbeat_data_i         ('0),
+      .rbeat_poison_i       (1'b0),
+      .rbeat_ready_o        (buf_rbeat_ready),
+      .iobeat_valid_i       (1'b0),
+      .iobeat_slot_i        ('0),
+      .iobeat_index_i       ('0),
+      .iobeat_data_i        ('0),
+      .iobeat_poison_i      (1'b0),
+      .iobeat_ready_o       (buf_iobeat_ready),
+      .cline_valid_i        (1'b0),
+      .cline_slot_i         ('0),
+      .cline_data_i         ('0),
+      .cline_poison_i       ('0),
+      .cline_ready_o        (buf_cline_ready),
+      .line_avail_o         (line_avail),
+      .line_avail2_o        (line_avail2),
+      .line_reserve_i       (2'(line_reserve) + 2'(wb_lb_reserve)),
+      .line_release_i       (victim_dropped),
+      .pline_valid_i        (wb_fill_valid && !victim_dropped),
+      .pline_slot_i         (entry_slot(wb_fill_idx)),
+      .pline_data_i         (wb_fill_data),
+      .pline_poison_i       (wb_fill_poison),
+      .fline_valid_i        (wb_lb_valid),
+      .fline_slot_i         (entry_slot(wb_lb_idx)),
+      .fline_data_i         (lb_wb_data),
+      .fline_poison_i       (lb_wb_poison),
+      .aline_valid_i        (wb_ack_valid),
+      .aline_slot_i         (entry_slot(wb_ack_idx)),
+      .aline_data_i         (wb_ack_data),
+      .aline_poison_i       (wb_ack_poison),
+      .slot_busy_o          (buf_slot_busy),
+      .pipe_rd_valid_i      (buf_rd_valid),
+      .pipe_rd_slot_i       (entry_slot(buf_rd_idx)),
+      .pipe_rd_stored_o     (buf_rd_stored),
+      .pipe_rd_data_o       (buf_rd_data),
+      .pipe_rd_poison_o     (buf_rd_poison),
+      .pipe_rd_used_i       (buf_rd_used),
+      .core_rd_valid_i      (1'b0),
+      .core_rd_slot_i       ('0),
+      .core_rd_ready_o      (buf_core_rd_ready),
+      .core_out_valid_o     (buf_core_valid),
+      .core_out_data_o      (buf_core_data),
+      .core_out_poison_o    (buf_core_poison),
+      .core_out_ready_i     (1'b0),
+      .w_rd_valid_i         (w_rd_valid),
+      .w_rd_slot_i          (entry_slot(w_rd_idx)),
+      .w_rd_ready_o         (w_rd_ready),
+      .w_out_valid_o        (w_beat_valid),
+      .w_out_data_o         (w_beat_data),
+      .w_out_poison_o       (w_beat_poison),
+      .w_out_last_o         (w_beat_last),
+      .w_out_ready_i        (w_beat_ready),
+      .io_rd_valid_i        (1'b0),
+      .io_rd_slot_i         ('0),
+      .io_rd_ready_o        (buf_io_rd_ready),
+      .io_out_valid_o       (buf_io_valid),
+      .io_out_data_o        (buf_io_data),
+      .io_out_index_o       (buf_io_index),
+      .io_out_poison_o      (buf_io_poison),
+      .io_out_last_o        (buf_io_last),
+      .io_out_ready_i       (1'b0),
+      .error_valid_o        (buf_error_valid),
+      .error_uncorrectable_o(buf_error_uncorrectable),
+      .error_slot_o         (buf_error_slot),
+      .error_reader_o       (buf_error_reader)
+  );
+
+  // The trackers' slots are not connected yet
+  assign unused_buffer = ^{
+    buf_slot_busy[Cfg.trackers-1:0],
+    buf_rbeat_ready,
+    buf_iobeat_ready,
+    buf_cline_ready,
+    buf_rd_stored,
+    buf_core_rd_ready,
+    buf_core_valid,
+    buf_core_data,
+    buf_core_poison,
+    buf_io_rd_ready,
+    buf_io_valid,
+    buf_io_data,
+    buf_io_index,
+    buf_io_poison,
+    buf_io_last
+  };
 
   // Snoops and acks
   kls_directory #(
@@ -878,6 +1040,14 @@ module kls_slice #(
         kls_pkg::ErrSuspectFull,
         suspect_overflow_set,
         suspect_overflow_way
+    };
+
+    // Give the buffer slot as the set and the reader as the way
+    error_valid[kls_pkg::ErrSourceBuffer] = buf_error_valid;
+    error_report[kls_pkg::ErrSourceBuffer] = '{
+        buf_error_uncorrectable ? kls_pkg::ErrBufPoisoned : kls_pkg::ErrBufCorrected,
+        set_t'(buf_error_slot),
+        way_t'(buf_error_reader)
     };
 
     error_valid[kls_pkg::ErrSourceSuspectDelete] = suspect_done;

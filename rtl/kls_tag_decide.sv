@@ -34,6 +34,7 @@ module kls_tag_decide #(
     input  logic                                           snp_avail_i,
     input  logic                                           wb_avail_evict_i,
     input  logic                                           wb_avail_other_i,
+    input  logic                                           line_avail_i,
     output logic                                           data_reserve_o,
     output logic                                           rsp_reserve_o,
     output logic                                           wb_alloc_valid_o,
@@ -459,6 +460,15 @@ module kls_tag_decide #(
   assign delete_sleep = delete_held && delete_holder_found;
   assign delete_retry = delete_held && !delete_holder_found;
 
+  // Retry a victim read while the line queue has no room, and a forward whose entry is still
+  // being written
+  // The line queue drains a line in every cycle in which it holds one, and the entry's writes are
+  // already on their way to the banks, so neither needs a wake-up.
+  logic buffer_retry;
+
+  assign buffer_retry = (need_wb_evict && !line_avail_i) ||
+      (lookup && s3_q.forward && s3_q.forward_busy);
+
   always_comb begin
     outcome = hazard_outcome;
     sleep = bound_sleep;
@@ -468,7 +478,7 @@ module kls_tag_decide #(
       sleep = kls_core_pkg::SlpTracker;
       sleep_owner = delete_holder;
     end else if (hazard_outcome == kls_core_pkg::OutCommit &&
-                 (pool_retry || stash_retry || delete_retry)) begin
+                 (pool_retry || stash_retry || delete_retry || buffer_retry)) begin
       outcome = kls_core_pkg::OutRetry;
     end
   end

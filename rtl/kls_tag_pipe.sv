@@ -103,9 +103,16 @@ module kls_tag_pipe #(
     input  logic                                               cmp_wb_hit_i,
     input  logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] cmp_wb_idx_i,
     input  logic [                     Cfg.pending_writes-1:0] cmp_pw_vec_i,
-    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_rd_idx_o,
-    input  logic [                     kls_pkg::LineWidth-1:0] wb_rd_data_i,
-    input  logic [                  kls_pkg::BeatsPerLine-1:0] wb_rd_poison_i,
+    output logic                                               buf_rd_valid_o,
+    output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] buf_rd_idx_o,
+    input  logic [                         Cfg.wb_entries-1:0] buf_busy_i,
+    input  logic [                     kls_pkg::LineWidth-1:0] buf_rd_data_i,
+    input  logic [                  kls_pkg::BeatsPerLine-1:0] buf_rd_poison_i,
+    output logic                                               buf_rd_used_o,
+    output logic [                     kls_pkg::LineWidth-1:0] fwd_line_o,
+    output logic [                  kls_pkg::BeatsPerLine-1:0] fwd_line_poison_o,
+    input  logic                                               line_avail_i,
+    output logic                                               line_reserve_o,
     input  logic                                               pw_done_valid_i,
     input  logic [kls_pkg::clog2_min1(Cfg.pending_writes)-1:0] pw_done_idx_i,
     input  logic                                               wb_freed_i,
@@ -281,6 +288,8 @@ module kls_tag_pipe #(
   way_t    scrub_way_q;
   poison_t scrub_poison_q;
   line_t   scrub_line_q;
+  line_t   fwd_line_q;
+  poison_t fwd_poison_q;
   logic    scrub_take;
 
   // A scrub or map pass goes ahead of the trackers, which can wait a cycle.
@@ -568,6 +577,7 @@ module kls_tag_pipe #(
         s2_q.op.op inside {kls_pkg::ReqReadShared, kls_pkg::ReqReadUnique, kls_pkg::ReqCleanUnique,
                            kls_pkg::ReqIoRead};
     s3_d.wb_idx = s2_q.wb_idx;
+    s3_d.forward_busy = buf_busy_i[s2_q.wb_idx];
     s3_d.pending = s2_q.pending & ~pw_done_mask;
     s3_d.wb_freed = s2_q.wb_freed || wb_freed_i;
     s3_d.row = s2_bypassed;
@@ -668,6 +678,7 @@ module kls_tag_pipe #(
       .snp_avail_i     (snp_avail_i),
       .wb_avail_evict_i(wb_avail_evict_i),
       .wb_avail_other_i(wb_avail_other_i),
+      .line_avail_i    (line_avail_i),
       .data_reserve_o  (data_reserve_o),
       .rsp_reserve_o   (rsp_reserve_o),
       .wb_alloc_valid_o(wb_alloc_valid_o),
@@ -685,7 +696,23 @@ module kls_tag_pipe #(
       .snoop_busy_i    (s5_q.valid && s5_q.victim_pool)
   );
 
-  assign lb_pipe_trk_o = s3_q.op.tracker;
+  assign lb_pipe_trk_o  = s3_q.op.tracker;
+
+  // Read a forwarded line from its writeback entry at S2 and correct it at S3
+  assign buf_rd_valid_o = s3_d.valid && s3_d.forward;
+  assign buf_rd_idx_o   = s2_q.wb_idx;
+  assign buf_rd_used_o  = s4_d.valid && s4_d.mem_read && s4_d.forward;
+  assign line_reserve_o = s4_d.valid && s4_d.victim_wb;
+
+  always_ff @(posedge clk_i) begin
+    if (s3_q.valid && s3_q.forward) begin
+      fwd_line_q   <= buf_rd_data_i;
+      fwd_poison_q <= buf_rd_poison_i;
+    end
+  end
+
+  assign fwd_line_o = fwd_line_q;
+  assign fwd_line_poison_o = fwd_poison_q;
 
   // S4: write the arrays, access the data array, send reads and snoops
   assign da_req_o = s4_q.valid && s4_q.da_req;
@@ -697,7 +724,6 @@ module kls_tag_pipe #(
   assign mem_rd_trk_o = s4_q.op.tracker;
   assign mem_rd_addr_o = s4_q.op.addr;
   assign mem_rd_fwd_o = s4_q.forward;
-  assign wb_rd_idx_o = s4_q.forward_idx;
 
   // Send the snoop of S4, or the late snoop of a victim under a pool pointer
   // S3 retries a pass whose snoop would meet a late one, so at most one is sent.
@@ -955,7 +981,7 @@ module kls_tag_pipe #(
 
 
   logic unused_inputs;
-  assign unused_inputs = ^{wb_rd_data_i, wb_rd_poison_i, written.poison};
+  assign unused_inputs = ^{written.poison};
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni)

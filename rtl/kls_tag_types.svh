@@ -31,6 +31,7 @@
     logic wb_hit; \
     logic forward; \
     wb_idx_t wb_idx; \
+    logic forward_busy; \
     pw_vec_t pending; \
     logic wb_freed; \
     set_row_t row; \

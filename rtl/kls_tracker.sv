@@ -87,6 +87,8 @@ module kls_tracker #(
     output logic                                               wb_lb_valid_o,
     output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_lb_idx_o,
     output logic [            kls_pkg::tracker_width(Cfg)-1:0] wb_lb_trk_o,
+    input  logic                                               wb_lb_allow_i,
+    output logic                                               wb_lb_reserve_o,
     output logic                                               wb_commit_valid_o,
     output logic [    kls_pkg::clog2_min1(Cfg.wb_entries)-1:0] wb_commit_idx_o,
     output logic                                               wb_commit_write_o,
@@ -496,7 +498,9 @@ module kls_tracker #(
       .wb_commit_write_o(wb_commit_write_o),
       .wb_lb_valid_o    (wb_lb_valid_o),
       .wb_lb_idx_o      (wb_lb_idx_o),
-      .wb_lb_trk_o      (wb_lb_trk_o)
+      .wb_lb_trk_o      (wb_lb_trk_o),
+      .copy_allow_i     (wb_lb_allow_i),
+      .copy_reserve_o   (wb_lb_reserve_o)
   );
 
 

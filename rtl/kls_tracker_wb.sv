@@ -28,7 +28,11 @@ module kls_tracker_wb #(
     output logic                    wb_commit_write_o,
     output logic                    wb_lb_valid_o,
     output logic [  EntryWidth-1:0] wb_lb_idx_o,
-    output logic [TrackerWidth-1:0] wb_lb_trk_o
+    output logic [TrackerWidth-1:0] wb_lb_trk_o,
+
+    // Line queue room for a copy, and its reservation
+    input  logic copy_allow_i,
+    output logic copy_reserve_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -61,7 +65,8 @@ module kls_tracker_wb #(
   assign commit_pick = first_set(commit_ready_i);
   assign commit_trk = commit_pick[TrackerWidth-1:0];
   assign commit_mask_o = commit_pick[TrackerWidth] ? (trk_vec_t'(1) << commit_trk) : '0;
-  assign copy_pick = first_set(copy_ready_i);
+  assign copy_pick = first_set(copy_ready_i & {Trackers{copy_allow_i}});
+  assign copy_reserve_o = copy_pick[TrackerWidth];
   assign copy_trk = copy_pick[TrackerWidth-1:0];
   assign copy_mask_o = copy_pick[TrackerWidth] ? (trk_vec_t'(1) << copy_trk) : '0;
 

@@ -3,10 +3,8 @@
 
 module kls_wb_buffer #(
     parameter kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgSmall,
-    localparam int unsigned TrackerWidth = kls_pkg::tracker_width(Cfg),
     localparam int unsigned LineAddrWidth = kls_pkg::line_addr_width(Cfg),
-    localparam int unsigned EntryWidth = kls_pkg::clog2_min1(Cfg.wb_entries),
-    localparam int unsigned BeatIndexWidth = $clog2(kls_pkg::BeatsPerLine)
+    localparam int unsigned EntryWidth = kls_pkg::clog2_min1(Cfg.wb_entries)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,25 +17,14 @@ module kls_wb_buffer #(
     input  logic [LineAddrWidth-1:0] alloc_addr_i,
     output logic [   EntryWidth-1:0] alloc_idx_o,
 
-    // Victim data from the array
-    input logic                             fill_valid_i,
-    input logic [           EntryWidth-1:0] fill_idx_i,
-    input logic [   kls_pkg::LineWidth-1:0] fill_data_i,
-    input logic [kls_pkg::BeatsPerLine-1:0] fill_poison_i,
-
-    // Copy from a line buffer
-    input  logic                             lb_valid_i,
-    input  logic [           EntryWidth-1:0] lb_idx_i,
-    input  logic [         TrackerWidth-1:0] lb_trk_i,
-    output logic [         TrackerWidth-1:0] lb_trk_o,
-    input  logic [   kls_pkg::LineWidth-1:0] lb_data_i,
-    input  logic [kls_pkg::BeatsPerLine-1:0] lb_poison_i,
-
-    // Snoop-ack data
-    input logic                             ack_valid_i,
-    input logic [           EntryWidth-1:0] ack_idx_i,
-    input logic [   kls_pkg::LineWidth-1:0] ack_data_i,
-    input logic [kls_pkg::BeatsPerLine-1:0] ack_poison_i,
+    // Lines written into the entries' buffer slots
+    input  logic                      fill_valid_i,
+    input  logic [    EntryWidth-1:0] fill_idx_i,
+    input  logic                      lb_valid_i,
+    input  logic [    EntryWidth-1:0] lb_idx_i,
+    input  logic                      ack_valid_i,
+    input  logic [    EntryWidth-1:0] ack_idx_i,
+    output logic [Cfg.wb_entries-1:0] ack_seen_o,
 
     // Commit and release
     input  logic                  commit_valid_i,
@@ -48,31 +35,23 @@ module kls_wb_buffer #(
     // Free entries
     output logic [Cfg.wb_entries-1:0] free_o,
 
-    // Address compare and forwarding
-    input  logic [        LineAddrWidth-1:0] cmp_addr_i,
-    output logic                             cmp_hit_o,
-    output logic [           EntryWidth-1:0] cmp_idx_o,
-    input  logic [           EntryWidth-1:0] rd_idx_i,
-    output logic [   kls_pkg::LineWidth-1:0] rd_data_o,
-    output logic [kls_pkg::BeatsPerLine-1:0] rd_poison_o,
+    // Address compare
+    input  logic [LineAddrWidth-1:0] cmp_addr_i,
+    output logic                     cmp_hit_o,
+    output logic [   EntryWidth-1:0] cmp_idx_o,
 
     // Memory writes
-    output logic                          issue_valid_o,
-    output logic [        EntryWidth-1:0] issue_idx_o,
-    output logic [     LineAddrWidth-1:0] issue_addr_o,
-    input  logic                          issue_ready_i,
-    input  logic [        EntryWidth-1:0] beat_idx_i,
-    input  logic [    BeatIndexWidth-1:0] beat_index_i,
-    output logic [kls_pkg::BeatWidth-1:0] beat_data_o,
-    output logic                          beat_poison_o,
-    input  logic                          done_valid_i,
-    input  logic [        EntryWidth-1:0] done_idx_i
+    output logic                     issue_valid_o,
+    output logic [   EntryWidth-1:0] issue_idx_o,
+    output logic [LineAddrWidth-1:0] issue_addr_o,
+    input  logic                     issue_ready_i,
+    input  logic                     done_valid_i,
+    input  logic [   EntryWidth-1:0] done_idx_i
 );
 
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Entries = Cfg.wb_entries;
-  localparam int unsigned Beats = kls_pkg::BeatsPerLine;
   localparam int unsigned CountWidth = $clog2(Entries + 1);
   localparam int unsigned OtherFloor = Cfg.wb_evict_reserved + Cfg.wb_delete_reserved;
 
@@ -85,7 +64,6 @@ module kls_wb_buffer #(
 
   typedef logic [Entries-1:0] entry_vec_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [Beats-1:0][kls_pkg::BeatWidth-1:0] beats_t;
 
   if (Entries <= OtherFloor) begin : gen_reserve_check
     $error("kls_wb_buffer: %0d entries leave none beyond the %0d reserved", Entries, OtherFloor);
@@ -96,8 +74,6 @@ module kls_wb_buffer #(
   line_addr_t   [Entries-1:0] addr_q;
   entry_vec_t                 ack_seen_q;
   entry_vec_t   [Entries-1:0] newer_q;
-  beats_t       [Entries-1:0] data_q;
-  poison_t      [Entries-1:0] poison_q;
   entry_vec_t                 free_d;
   count_t                     free_count_d;
   wb_idx_t                    first_free_d;
@@ -179,24 +155,8 @@ module kls_wb_buffer #(
     end
   end
 
-  // Write entry data
-  // Ack data is final, so a victim read from the array that lands after it is dropped.
-  assign lb_trk_o = lb_trk_i;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (ack_valid_i && ack_idx_i == wb_idx_t'(entry)) begin
-        data_q[entry]   <= ack_data_i;
-        poison_q[entry] <= ack_poison_i;
-      end else if (lb_valid_i && lb_idx_i == wb_idx_t'(entry)) begin
-        data_q[entry]   <= lb_data_i;
-        poison_q[entry] <= lb_poison_i;
-      end else if (fill_valid_i && fill_idx_i == wb_idx_t'(entry) && !ack_seen_q[entry]) begin
-        data_q[entry]   <= fill_data_i;
-        poison_q[entry] <= fill_poison_i;
-      end
-    end
-  end
+  // Ack data is final, so the slice drops a victim line that comes after it.
+  assign ack_seen_o = ack_seen_q;
 
   // Count free entries after this cycle, before this cycle's reservation
   // Only commits without a write and finished writes add to the free set, so neither the
@@ -290,11 +250,7 @@ module kls_wb_buffer #(
     end
   end
 
-  assign cmp_hit_o   = |match;
-
-  // Forward entry data
-  assign rd_data_o   = data_q[rd_idx_i];
-  assign rd_poison_o = poison_q[rd_idx_i];
+  assign cmp_hit_o = |match;
 
   // Queue committed writes in commit order
   kls_fifo #(
@@ -318,13 +274,11 @@ module kls_wb_buffer #(
   assign issue_idx_o   = queue_head;
   assign issue_addr_o  = addr_q[queue_head];
 
-  // Read one beat for the write channel
-  assign beat_data_o   = data_q[beat_idx_i][beat_index_i];
-  assign beat_poison_o = poison_q[beat_idx_i][beat_index_i];
-
   logic unused_alloc_evict;
+  logic unused_writes;
   logic unused_queue_status;
-  assign unused_alloc_evict  = alloc_evict_i;
+  assign unused_alloc_evict = alloc_evict_i;
+  assign unused_writes = ^{fill_valid_i, fill_idx_i, lb_valid_i, lb_idx_i};
   assign unused_queue_status = queue_ready ^ queue_full ^ queue_empty ^ (^queue_count);
 
 `ifndef SYNTHESIS

@@ -35,6 +35,13 @@ module tb_core;
 
   always #5 clk = ~clk;
 
+  // Follow the forwarding entry that S2 reads to S4
+  always_ff @(posedge clk) begin
+    buf_rd_idx_q <= {buf_rd_idx_q[0], buf_rd_idx};
+  end
+
+  assign wb_rd_idx = buf_rd_idx_q[1];
+
   // Report a failed check
   function automatic void check(bit condition, string message);
     if (!condition) begin
@@ -139,6 +146,14 @@ module tb_core;
   wb_idx_t cmp_wb_idx;
   pw_vec_t cmp_pw_vec;
   wb_idx_t wb_rd_idx;
+  logic buf_rd_valid;
+  wb_idx_t buf_rd_idx;
+  wb_idx_t [1:0] buf_rd_idx_q;
+  logic buf_rd_used;
+  line_t fwd_line;
+  poison_t fwd_line_poison;
+  logic line_reserve;
+  logic wb_lb_reserve;
   logic pw_done_valid;
   pw_idx_t pw_done_idx;
   logic snp_avail;
@@ -299,9 +314,18 @@ module tb_core;
       .cmp_wb_hit_i       (cmp_wb_hit),
       .cmp_wb_idx_i       (cmp_wb_idx),
       .cmp_pw_vec_i       (cmp_pw_vec),
-      .wb_rd_idx_o        (wb_rd_idx),
-      .wb_rd_data_i       ('0),
-      .wb_rd_poison_i     ('0),
+      .buf_rd_valid_o     (buf_rd_valid),
+      .buf_rd_idx_o       (buf_rd_idx),
+      .buf_busy_i         ('0),
+      .buf_rd_data_i      ('0),
+      .buf_rd_poison_i    ('0),
+      .buf_rd_used_o      (buf_rd_used),
+      .fwd_line_o         (fwd_line),
+      .fwd_line_poison_o  (fwd_line_poison),
+      .line_avail_i       (1'b1),
+      .line_avail2_i      (1'b1),
+      .line_reserve_o     (line_reserve),
+      .wb_lb_reserve_o    (wb_lb_reserve),
       .pw_done_valid_i    (pw_done_valid),
       .pw_done_idx_i      (pw_done_idx),
       .snp_avail_i        (snp_avail),

@@ -165,6 +165,15 @@ module tb;
   wb_idx_t wb_rd_idx;
   line_t wb_rd_data;
   poison_t wb_rd_poison;
+  logic [Entries-1:0] wb_ack_seen;
+  logic w_rd_valid;
+  wb_idx_t w_rd_idx;
+  logic w_rd_ready;
+  logic w_beat_valid;
+  beat_t w_beat_data;
+  logic w_beat_poison;
+  logic w_beat_last;
+  logic w_beat_ready;
   logic pw_done_valid;
   pw_idx_t pw_done_idx;
   logic axi_aw_valid;
@@ -233,18 +242,11 @@ module tb;
       .wb_alloc_idx_o     (wb_alloc_idx),
       .wb_fill_valid_i    (wb_fill_valid),
       .wb_fill_idx_i      (wb_fill_idx),
-      .wb_fill_data_i     (wb_fill_data),
-      .wb_fill_poison_i   (wb_fill_poison),
       .wb_lb_valid_i      (wb_lb_valid),
       .wb_lb_idx_i        (wb_lb_idx),
-      .wb_lb_trk_i        (wb_lb_trk),
-      .lb_trk_o           (lb_trk),
-      .lb_data_i          (lb_data),
-      .lb_poison_i        (lb_poison),
       .wb_ack_valid_i     (wb_ack_valid),
       .wb_ack_idx_i       (wb_ack_idx),
-      .wb_ack_data_i      (wb_ack_data),
-      .wb_ack_poison_i    (wb_ack_poison),
+      .wb_ack_seen_o      (wb_ack_seen),
       .wb_commit_valid_i  (wb_commit_valid),
       .wb_commit_idx_i    (wb_commit_idx),
       .wb_commit_write_i  (wb_commit_write),
@@ -253,11 +255,18 @@ module tb;
       .cmp_wb_hit_o       (cmp_wb_hit),
       .cmp_wb_idx_o       (cmp_wb_idx),
       .cmp_pw_vec_o       (cmp_pw_vec),
-      .wb_rd_idx_i        (wb_rd_idx),
-      .wb_rd_data_o       (wb_rd_data),
-      .wb_rd_poison_o     (wb_rd_poison),
+      .fwd_line_i         (wb_rd_data),
+      .fwd_line_poison_i  (wb_rd_poison),
       .pw_done_valid_o    (pw_done_valid),
       .pw_done_idx_o      (pw_done_idx),
+      .w_rd_valid_o       (w_rd_valid),
+      .w_rd_idx_o         (w_rd_idx),
+      .w_rd_ready_i       (w_rd_ready),
+      .w_beat_valid_i     (w_beat_valid),
+      .w_beat_data_i      (w_beat_data),
+      .w_beat_poison_i    (w_beat_poison),
+      .w_beat_last_i      (w_beat_last),
+      .w_beat_ready_o     (w_beat_ready),
       .axi_aw_valid_o     (axi_aw_valid),
       .axi_aw_o           (axi_aw),
       .axi_aw_ready_i     (axi_aw_ready),
@@ -276,6 +285,79 @@ module tb;
       .error_valid_o      (error_valid),
       .error_o            (error)
   );
+
+  // Keep the entries' lines as the data buffer does
+  // An ack line is written after a victim line or a copy of the same cycle, and a victim line
+  // after the entry's ack is dropped.
+  line_t   [Entries-1:0] buf_line_q;
+  poison_t [Entries-1:0] buf_poison_q;
+
+  assign lb_trk = wb_lb_trk;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (wb_ack_valid && wb_ack_idx == wb_idx_t'(entry)) begin
+        buf_line_q[entry]   <= wb_ack_data;
+        buf_poison_q[entry] <= wb_ack_poison;
+      end else if (wb_lb_valid && wb_lb_idx == wb_idx_t'(entry)) begin
+        buf_line_q[entry]   <= lb_data;
+        buf_poison_q[entry] <= lb_poison;
+      end else if (wb_fill_valid && wb_fill_idx == wb_idx_t'(entry) && !wb_ack_seen[entry]) begin
+        buf_line_q[entry]   <= wb_fill_data;
+        buf_poison_q[entry] <= wb_fill_poison;
+      end
+    end
+  end
+
+  // Forward the line of the entry that the pipe names
+  assign wb_rd_data   = buf_line_q[wb_rd_idx];
+  assign wb_rd_poison = buf_poison_q[wb_rd_idx];
+
+  // Read requested lines a cycle after the request, beat by beat
+  // The reader takes two requests, and streams a line every four cycles.
+  wb_idx_t w_requests   [$];
+  int      w_request_age[$];
+  logic    w_out_active;
+  line_t   w_out_line;
+  poison_t w_out_poison;
+  int      w_out_beat;
+
+  assign w_rd_ready    = w_requests.size() < 2;
+  assign w_beat_valid  = w_out_active;
+  assign w_beat_data   = w_out_line[w_out_beat*BeatWidth+:BeatWidth];
+  assign w_beat_poison = w_out_poison[w_out_beat];
+  assign w_beat_last   = w_out_beat == Beats - 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_requests.delete();
+      w_request_age.delete();
+      w_out_active <= 1'b0;
+      w_out_beat   <= 0;
+    end else begin
+      foreach (w_request_age[index]) begin
+        w_request_age[index]++;
+      end
+      if (w_beat_valid && w_beat_ready) begin
+        w_out_beat <= w_beat_last ? 0 : w_out_beat + 1;
+        if (w_beat_last) begin
+          w_out_active <= 1'b0;
+        end
+      end
+      if ((!w_out_active || (w_beat_valid && w_beat_ready && w_beat_last)) &&
+          w_requests.size() != 0 && w_request_age[0] >= 1) begin
+        w_out_active <= 1'b1;
+        w_out_line   <= buf_line_q[w_requests[0]];
+        w_out_poison <= buf_poison_q[w_requests[0]];
+        void'(w_requests.pop_front());
+        void'(w_request_age.pop_front());
+      end
+      if (w_rd_valid && w_rd_ready) begin
+        w_requests.push_back(w_rd_idx);
+        w_request_age.push_back(0);
+      end
+    end
+  end
 
   kls_line_buf #(
       .Cfg(Cfg)
@@ -1088,7 +1170,7 @@ module tb;
     if (entries[wb_rd_idx].state != EntryFree && entries[wb_rd_idx].source != SourceNone) begin
       forwards_checked++;
       check(wb_rd_data == entry_line(int'(wb_rd_idx)) && wb_rd_poison == entry_poison(
-            int'(wb_rd_idx)), $sformatf("forwarded data of entry %0d differs", wb_rd_idx));
+            int'(wb_rd_idx)), $sformatf("entry %0d holds other data than its plan", wb_rd_idx));
     end
     if (done_now) begin
       probe = int'(done_item.tracker);
