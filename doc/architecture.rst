@@ -172,7 +172,7 @@ A victim with private holders is invalidated in them with SnpInvalidate. A dirty
 
 A writeback entry frees after its last W beat. The line address stays in a 48-entry pending-write table, indexed by AWID, until the B response, and a read of that line waits until then. Writes leave in commit order, and a write waits while an earlier write of its line is in the table, so writes to one line never overlap on AXI.
 
-A read that misses and finds its line still in a writeback entry takes the data from there. The entry compare runs at S1 and gives the newest entry of the line. At S4 the miss sends the entry index to the memory port instead of a memory read. The port copies the whole line with its poison bits from the entry into a register, the line buffer takes it as a fourth source, and the port reports the line readable three cycles after S4, as for a memory read. The copy needs no lock on the entry. The entry was committed when S1 compared it, and its data changes only after it frees, is reserved again at S3 and takes victim data at S5, which is never before the copy. An entry that an eviction still fills belongs to an active tracker, so the read sleeps behind that tracker instead. A read that hits in the slice ignores the entries, because a copy in the slice is never older than an entry of its line. S2 marks the reads that may forward, so the S3 decision only masks the waits on the entry and on a pending write with that flag.
+A read that misses and finds its line still in a writeback entry takes the data from there. The entry compare runs at S1 and gives the newest entry of the line. S2 reads that entry's slot of the data buffer, S3 corrects the line into a register, and at S4 the miss sends it to the memory port instead of a memory read. The port registers the line with its poison bits, the line buffer takes it as a fourth source, and the port reports the line readable three cycles after S4, as for a memory read. The copy needs no lock on the entry. The entry was committed when S1 compared it, and a new line reaches its slot only after the entry frees, is reserved again at S3 and takes victim data at S5, which is never before the S2 read. A write still on its way to the slot at S2 makes S3 retry the read. An entry that an eviction still fills belongs to an active tracker, so the read sleeps behind that tracker instead. A read that hits in the slice ignores the entries, because a copy in the slice is never older than an entry of its line. S2 marks the reads that may forward, so the S3 decision only masks the waits on the entry and on a pending write with that flag.
 
 A read that finds no way that its partition may allocate is served from memory without allocation. If it is a ReadUnique or an upgrade, the core returns the written line with its CompAckData into a writeback entry reserved beforehand, and the slice writes it to memory. The lookup pass reports the read as an EvNoAlloc at S4.
 
@@ -181,28 +181,31 @@ A read that finds no way that its partition may allocate is served from memory w
 Data buffer
 -----------
 
-The line buffers of the trackers and the data of the writeback entries are to share one data buffer per slice, ``kls_data_buf``. The unit is built and described here, but the slice does not use it yet, so the line buffers and the writeback data are still the flip-flops of ``kls_line_buf`` and ``kls_wb_buffer``. It holds 64 line slots: slot t belongs to tracker t (0 to 47) and slot 48 + e to writeback entry e. The slots are stored in four banks, and bank b holds beat b of every slot, so beats of different index move in parallel and a whole line can be read in one cycle. Each bank is a 64 x 289-bit ``kls_ram_1r1w``, which the RAM wrapper builds from ``fakeregfile_64x64`` macros. A bank word is one beat as four 72-bit SECDED code words (64 data bits and 8 check bits each, the code of the data array) with a poison bit beside them. The buffer encodes a beat at its bank's write port and corrects it at every reader, so an upset in the buffer is corrected or poisoned on the way out like an array error and is reported with the slot and reader. Only the staging registers and small queues around the banks are flip-flops.
+The line buffers of the trackers and the data of the writeback entries are to share one data buffer per slice, ``kls_data_buf``. The slice keeps the writeback entries' data there. The trackers' slots are not connected yet, so the line buffers are still the flip-flops of ``kls_line_buf``. The buffer holds 64 line slots: slot t belongs to tracker t (0 to 47) and slot 48 + e to writeback entry e. The slots are stored in four banks, and bank b holds beat b of every slot, so beats of different index move in parallel and a whole line can be read in one cycle. Each bank is a 64 x 289-bit ``kls_ram_1r1w``, which the RAM wrapper builds from ``fakeregfile_64x64`` macros. A bank word is one beat as four 72-bit SECDED code words (64 data bits and 8 check bits each, the code of the data array) with a poison bit beside them. The buffer encodes a beat at its bank's write port and corrects it at every reader, so an upset in the buffer is corrected or poisoned on the way out like an array error. Its reports go to the error queue as ``ErrBufCorrected`` or ``ErrBufPoisoned``, with the slot in the set field and the reader in the way field. Only the staging registers and small queues around the banks are flip-flops.
 
 Each bank takes one write and one read per cycle. A line write has no fixed cycle: it completes bank by bank, each beat when its bank's write port is free, so a line never takes all four write ports at once and never stops a beat stream. The writes come from four places:
 
-* Memory read beats and I/O write beats, each in a two-entry queue per bank. The ready of the AXI R channel and of the I/O write-data channel follows the queue of the bank that the beat goes to.
-* Pulled core lines, in a skid register of one line. The ready of the core write-data channel is low while the register holds a line.
-* The line queue, four lines deep. It takes the lines of the S5 read (victim data for a writeback entry, an array line for an I/O read, a corrected hit line for its scrub, a line copied between slots) and snoop-ack data. When an S5 line and an ack line arrive in one cycle, the S5 line goes first. Each bank writes the queue's lines in queue order, so a slot receives its lines in the order in which they were produced.
+* Memory read beats and I/O write beats, each in a two-entry queue per bank. The ready of the AXI R channel and of the I/O write-data channel is to follow the queue of the bank that the beat goes to, once the trackers' slots are connected.
+* Pulled core lines, in a skid register of one line, for the trackers' slots.
+* The line queue, four lines deep. It takes the victim lines of the S5 read, the lines that the writeback commit unit copies from a tracker's line buffer into an entry (an I/O write or a no-allocate line that becomes a memory write), and the snoop-ack data for the entries. When an S5 line, a copied line and an ack line arrive in one cycle, they enter in that order. Each bank writes the queue's lines in queue order, so a slot receives its lines in the order in which they were produced.
 
-The line queue must never refuse a line. The space of an S5 line is reserved at S3 with the operation's other resources, and S3 reserves only while two entries are free. Ack lines take no reservation, because an ack can arrive at any time after its snoop has left. Instead, the line queue writes ahead of every other source in every bank, so it drains one line in every cycle in which it holds one. With at most one ack line a cycle, the entry that S3 leaves free is therefore always there for it.
+The line queue must never refuse a line. A victim's space is reserved at S3 with the operation's other resources, and S3 reserves only while two entries are free. A pass that finds too little room retries at once, because the queue drains one line in every cycle in which it holds one. The commit unit reserves for a copy only while three entries are free, so a copy and a victim can reserve in one cycle, and it writes the copy in the next cycle. A victim line that comes after the entry's ack data is dropped, and its reservation is given back. Ack lines take no reservation, because an ack can arrive at any time after its snoop has left. Instead, the line queue writes ahead of every other source in every bank, so it drains one line in every cycle in which it holds one. With at most one ack line a cycle, the entry that S3 leaves free is therefore always there for it.
 
-A slot counts as complete only when every write into it has reached its bank. No reader of the buffer starts on a slot before that, and a tracker offers a pass that reads its slot only once the slot is complete.
+A slot counts as complete only when every write into it has reached its bank. No reader of the buffer starts on a slot before that.
 
-Every copy of a line from one slot to another is made by a pipeline pass, which reads the source slot at S3 and sends the line into the line queue at S5 for the destination slot. This covers forwarding from a writeback entry, an I/O write or a no-allocate line that becomes a memory write, a denied stash, and every other move between a tracker and a writeback entry. Because the read happens at S3 of a pass that still holds the source, a writeback entry cannot free and be taken again before its line has been copied.
+The pipeline read takes all four banks in one cycle. A read that forwards from a writeback entry reads the entry's slot at S2, from the entry that its own S1 compare found, and the bank words are corrected at S3 into a register that S4 sends to the memory port. A retried pass compares again, so it never reads a slot that was freed and reused in between. No buffer output reaches the data-array write port or an encoder in the cycle in which it is read. The errors of the pipeline read are reported only when the pass goes ahead. The AXI W channel reads bank by bank behind the pipeline read. The memory port requests an entry's line when the entry commits its write, in commit order, and a line's beats wait for its write address, so an entry never frees before its write is issued. Two lines wait in the reader's output positions, so a lost arbitration cycle leaves no gap on the channel.
 
-The S3 read is the only read that takes all four banks in one cycle. A fill, completion or scrub pass has its line at S4 for the data-array write, and a copy pass has its line at S4 on its way to the line queue. The read address is the pass's tracker or writeback slot, which S2 registers, so S3 adds only the bank read enables. The core data channel (a whole line), the AXI W channel and the I/O response (a beat per transfer) read bank by bank behind the S3 read, each into an output queue of its own, so a lost arbitration cycle leaves no gap on a streaming channel.
+These parts of the buffer's design are not built yet:
 
-The poison bits of a line in the array are kept in its tag entry. A fill or completion pass writes the poison bits that it read from the buffer into the tag, and a beat that the buffer found uncorrectable is written poisoned.
+* the trackers' slots, with their memory, pulled, I/O and ack writes, and the core data and I/O response readers,
+* fill and completion passes that read their own slot at S2,
+* copies between slots made by pipeline passes instead of the commit unit,
+* the staging of every corrected hit line in its tracker's slot.
 
 Unit behaviour at the ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This section gives what a testbench needs to model ``kls_data_buf`` from its ports. Slot numbers run from 0 to 63 in the small and full builds, banks and beat indices from 0 to 3. All ready and status outputs are driven from flip-flops, except ``slot_busy_o`` and the data outputs of the S3 read, which are decoded from flip-flops and RAM outputs without any input of the same cycle.
+This section gives what a testbench needs to model ``kls_data_buf`` from its ports. Slot numbers run from 0 to 63 in the small and full builds, banks and beat indices from 0 to 3. All ready and status outputs are driven from flip-flops, except ``slot_busy_o`` and the data outputs of the pipeline read, which are decoded from flip-flops and RAM outputs without any input of the same cycle.
 
 =====================  ===  ====================================================================
 Port group             Dir  Description
@@ -221,11 +224,11 @@ Port group             Dir  Description
 ``fline_*``            in   second S5 line of the cycle (a forwarded line), behind ``pline``
 ``aline_*``            in   snoop-ack line into the line queue, last of the cycle, no reservation
 ``slot_busy_o``        out  per slot, a write is still on its way to the banks
-``pipe_rd_valid_i``    in   S3 read of the whole slot ``pipe_rd_slot_i``
+``pipe_rd_valid_i``    in   pipeline read of the whole slot ``pipe_rd_slot_i``
 ``pipe_rd_stored_o``   out  poison bits stored with the four beats of ``pipe_rd_slot_i``
-``pipe_rd_data_o``     out  corrected line of the S3 read, in the next cycle only
+``pipe_rd_data_o``     out  corrected line of the pipeline read, in the next cycle only
 ``pipe_rd_poison_o``   out  stored poison bits or uncorrectable beats of that read
-``pipe_rd_used_i``     in   in the cycle after an S3 read, report that read's errors
+``pipe_rd_used_i``     in   in the cycle after a pipeline read, report that read's errors
 ``core_rd_*``          in   request of a whole line for the core data channel
 ``core_out_*``         out  whole line with four poison bits, valid-ready
 ``w_rd_*``             in   request of a line for the AXI W channel
@@ -243,7 +246,7 @@ Each bank writes at most one beat per cycle. When several wait for one bank, the
 
 ``slot_busy_o[s]`` is high from the cycle after a write to slot s transfers until the cycle in which the last such write is written to its bank, that cycle included. A read of a slot in a cycle in which its busy bit is low returns every write that transferred before that cycle. A line-queue reservation does not make a slot busy.
 
-The S3 read (``pipe_rd_valid_i``) reads all four banks of ``pipe_rd_slot_i`` in its cycle, and ``pipe_rd_stored_o`` gives the poison bits stored with that slot's beats in the same cycle, from flip-flops. ``pipe_rd_data_o`` and ``pipe_rd_poison_o`` are valid in the next cycle only. A read of a busy slot returns the beats that have reached their banks, so the user must read only slots that are not busy when it uses the line. The S3 read always takes the read ports of all four banks, and the bank readers lose that cycle.
+The pipeline read (``pipe_rd_valid_i``) reads all four banks of ``pipe_rd_slot_i`` in its cycle, and ``pipe_rd_stored_o`` gives the poison bits stored with that slot's beats in the same cycle, from flip-flops. ``pipe_rd_data_o`` and ``pipe_rd_poison_o`` are valid in the next cycle only. A read of a busy slot returns the beats that have reached their banks, so the user must read only slots that are not busy when it uses the line. The S3 read always takes the read ports of all four banks, and the bank readers lose that cycle.
 
 The three bank readers (core data, AXI W and I/O read data) each take requests for a whole slot on a valid-ready port whose ready is high while the reader's two-entry request queue has room. A reader serves its requests in order. For the oldest request, it may read any beat that it has not read yet, in any bank, several in one cycle. It reads beat b in a cycle in which the slot is not busy, no S3 read takes the banks, it wins bank b's round robin among the readers that want that bank, and its output keeps fewer than two beats at position b, counting a beat on its way. A reader therefore catches up after a cycle lost to an S3 read. The core reader offers a whole line once all four positions hold a beat. The W and I/O readers send beats 0 to 3 of each line in order on their ``out`` ports, one per transfer, with ``last`` on beat 3. Without conflicts, the first output of a request is offered three cycles after the request transfers. A request's data is the slot's content at the time of each beat's read, so a user must not write a slot between requesting its read and taking the last beat.
 

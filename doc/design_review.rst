@@ -367,7 +367,7 @@ The I/O channels, stashing, line deletion and restore, the suspect table, poison
 Review of the data buffer
 -------------------------
 
-The move of the line buffers and the writeback data into one data buffer in macros was reviewed by one reader who had only the requirements and the plan. The rows keep the numbers of that review. The unit ``kls_data_buf`` is built to these fixes and tested on its own, but the slice does not use it yet, so the top-level tests named below run on the slice's flop line buffers and writeback data, and check the same cases there.
+The move of the line buffers and the writeback data into one data buffer in macros was reviewed by one reader who had only the requirements and the plan. The rows keep the numbers of that review. The unit ``kls_data_buf`` is built to these fixes and tested on its own. The slice keeps the writeback entries' data in it, and the trackers' line buffers are still flip-flops, so the top-level tests named below run on that mix and check the same cases there.
 
 .. list-table::
    :header-rows: 1

@@ -101,8 +101,13 @@ Each tag way is its own array. The tag width depends on the build and stays with
      - 1
      - ``fakeregfile_128x64``, 8 rows x 1 column
      - 8
+   * - Data buffer bank
+     - 64 x 289
+     - 4
+     - ``fakeregfile_64x64``, 1 row x 5 columns
+     - 20
 
-A full slice holds 440 macros, and the eight slices hold 3,520.
+A full slice holds 460 macros, and the eight slices hold 3,680.
 
 .. list-table:: Small build, per slice
    :header-rows: 1
@@ -142,8 +147,13 @@ A full slice holds 440 macros, and the eight slices hold 3,520.
      - 1
      - flip-flops (2,048 bits)
      - 0
+   * - Data buffer bank
+     - 64 x 289
+     - 4
+     - ``fakeregfile_64x64``, 1 row x 5 columns
+     - 20
 
-A small slice holds 208 macros, and the two slices hold 416.
+A small slice holds 228 macros, and the two slices hold 456.
 
 Simulation models
 -----------------
