@@ -189,3 +189,5 @@ class Err(IntEnum):
     BAD_WRITE_DATA = 13
     SUSPECT_FULL = 14
     SUSPECT_DELETE = 15
+    BUF_CORRECTED = 16
+    BUF_POISONED = 17
