@@ -292,7 +292,7 @@ Errors
 
 The fault model separates transient upsets in flops and arrays from permanent defects, and the deletion path follows the order detect, isolate, then reconfigure. Both are taken from the Ph.D. thesis on fault-tolerant system state synchronization and recovery (section 2.2.3 on single event effects, section 2.6.2 on repair of permanent faults and section 2.7 on recovery of the system state). Its FPGA reconfiguration and triplication schemes do not apply to this block. Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable error is corrected on the fly and reported. Uncorrectable data is returned poisoned and stays poisoned. An uncorrectable tag error is fatal for its entry.
 
-A corrected tag entry, map row or pool vector is written back by the pass that read it. A hit whose data read needed correction keeps the corrected line in a scrub register of the tag pipeline, and a scrub pass (``PassScrub``) writes it back to the data array at S4. The pass also sets the poison bits of the tag entry for every beat that could not be corrected, so that beat stays poisoned in later responses and writebacks even though its rewritten code word is now clean. The read's tracker cannot retire until the scrub pass reaches S4, so no later request to the line can read the old word. The register holds one line. An error found while it is busy is reported but not written back, so the next read reports it again. Reads of a victim or of a deleted line are not scrubbed, because the line leaves the way.
+A corrected tag entry, map row or pool vector is written back by the pass that read it. A hit whose data read needed correction keeps the corrected line in a scrub register of the tag pipeline, and a scrub pass (``PassScrub``) writes it back to the data array at S4. The pass carries the beats that could not be corrected in the ``scrub_poison`` field of its pass record and sets their poison bits in the tag entry, so that beat stays poisoned in later responses and writebacks even though its rewritten code word is now clean. The read's tracker cannot retire until the scrub pass reaches S4, so no later request to the line can read the old word. The register holds one line. An error found while it is busy is reported but not written back, so the next read reports it again. Reads of a victim or of a deleted line are not scrubbed, because the line leaves the way.
 
 An uncorrectable tag entry reads as invalid and is excluded from allocation from its first read. Its ``ErrTagFatal`` report also queues a deletion request for the maintenance sequencer. When no tracker holds the way, the map pass zeroes the entry, sets its map bit and reports EvDeleted, without a writeback or a snoop. A tracker that holds the way keeps the state that its last pass left in the entry (dirty, stash and poison bits, partition and directory), which every lookup, fill and completion reports to it. Its next completion pass rebuilds the entry from that record and its line address instead of the zeroed read, and writes it back with good check bits even when the pass changes nothing. The deletion, linked behind the tracker, then finds a valid line and flushes it with back-invalidation and writeback. A holder that has no pass left retires without writing the entry. The maintenance tracker takes the record of a retiring tracker that holds its line and way, and its lookup rebuilds the entry from it, writes it with good check bits and an EvCommit, and evicts it as usual. A pool vector is not read for a rebuilt entry, so the pass treats it as naming every core and reports no pool error. When no tracker holds the way, the occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 

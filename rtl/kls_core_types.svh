@@ -35,6 +35,7 @@
     logic ack_data; \
     logic first; \
     logic hint; \
+    poison_t scrub_poison; \
     line_state_t line_state; \
   } issue_t; \
   typedef struct packed { \

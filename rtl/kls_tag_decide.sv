@@ -104,12 +104,11 @@ module kls_tag_decide #(
   assign delete_fill = fill && s3_q.op.op == kls_pkg::ReqDelete;
 
   // Scrub pass: write back a corrected line and poison the beats that could not be corrected
-  // The beats ride in the low bits of the transaction id.
   logic    scrub;
   poison_t scrub_poison;
 
   assign scrub = s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassScrub;
-  assign scrub_poison = poison_t'(s3_q.op.txn);
+  assign scrub_poison = s3_q.op.scrub_poison;
 
   assign ahead = s4_q.valid && s4_q.write && s3_q.same_set_ahead;
   assign row = ahead ? s4_q.row : s3_q.row;

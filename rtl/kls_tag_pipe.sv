@@ -310,7 +310,7 @@ module kls_tag_pipe #(
     scrub_pass.op = kls_pkg::ReqDelete;
     scrub_pass.addr = line_addr_t'(scrub_set_q);
     scrub_pass.way = scrub_way_q;
-    scrub_pass.txn = txn_t'(scrub_poison_q);
+    scrub_pass.scrub_poison = scrub_poison_q;
   end
 
   always_comb begin

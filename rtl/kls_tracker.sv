@@ -325,6 +325,7 @@ module kls_tracker #(
           ack_data: trk_q[index].ack_data,
           first: trk_q[index].first,
           hint: trk_q[index].hint,
+          scrub_poison: '0,
           line_state: trk_q[index].line_state
       };
     end
