@@ -139,7 +139,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - `top_targets_flood` misses the streaming-miss bandwidth target beside a core WriteBack flood (design review row 19). The misses are limited to the 43 trackers that the architecture budgets for the full read rate, and the two flooding cores get the four trackers left. The misses reach 84.0% alone under that limit and 84.5% beside the flood (312 WriteBacks in 3,000 cycles), so the miss comes from the tracker budget and not from the flood.
 - The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
 - The unit testbench of the data buffer flips code words through the macro models of the `fakeregfile_64x64` mapping of each bank, and both it and the top-level hooks take a bank word as four 72-bit code words from bit 0 with the poison bit above them. Another mapping or layout stops the testbench from compiling or flips the wrong bits.
-- `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
+- `top_dbuf_inject` fails (a listed known issue). The trackers' slots are not connected to the data buffer, so the miss-line and I/O read cases flip slots that were never written and stop there. The W cases flip a word in every writeback slot, and those that no line has reached hold no code word, so they stop as well. With the flip limited to slots that hold a code word, both W cases passed on this tree (corrected and poisoned victim in memory, `ErrBufCorrected` and `ErrBufPoisoned` logged), but the test itself was not changed. Its hooks find the banks under the slice's `u_data_buf` and assume the poison bit above the four code words of a bank word.
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The trackers' line buffers and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - The slice keeps only the writeback entries' data in the data buffer `kls_data_buf` (architecture, Data buffer). The trackers' slots are not connected, so the trackers' lines stay in the flops of `kls_line_buf` (about 49,000 flops per slice with 48-to-1 line muxes), the buffer's core data and I/O readers are unused, copies from a tracker into a writeback entry are made by the commit unit and not by a pipeline pass, and only one corrected hit line waits for its write-back at a time. A read that forwards from a writeback entry reads the entry at S2 and corrects the line at S3 into a register, as planned. The new copy and victim paths were run with the top-level suite on the small build, and the full build was not synthesized with the buffer.
