@@ -505,7 +505,7 @@ Tags, data, pool vectors and deletion-map rows carry SECDED codes. A correctable
 
 An uncorrectable tag entry is reported as ``ErrTagFatal``, and from then on no operation hits it or allocates it. A deletion of the entry is queued for the maintenance tracker, as a deletion from the suspect table is. When no request holds the entry, the deletion runs without writeback and without back-invalidation, because the entry's address and directory state are lost, and an EvDeleted names it. A request that holds the entry, as its line or as the victim of its miss, completes from the state that its tracker recorded and writes the entry again, and the deletion then runs as any deletion does, with back-invalidation and writeback. A request that has no pass left when the error is found (it waits only for a CompAck or an I/O message) writes nothing itself. The deletion then writes the entry again from that request's record, with an EvCommit, before it runs. A request whose recorded entry holds a pool pointer completes as if the vector named every core, because the vector is not read again for it. Its CleanUnique is then answered with DataUnique, and its WriteBack leaves the vector as it is. The line of an entry deleted without writeback stays counted in the occupancy of its partition, because its partition cannot be trusted, and a pool pointer in it is lost, as below. The error is reported by every operation that reads the entry until its deletion runs.
 
-The data of the writeback entries waits in a data buffer whose words carry the same SECDED code as the data array. A word with a single-bit error is corrected where the line is read, and the read is logged as ``ErrBufCorrected``. A word with an uncorrectable error poisons its beat in the line that is read, which then goes on poisoned like any poisoned line, and the read is logged as ``ErrBufPoisoned``. One report is made per read of a line, an uncorrectable error taking precedence. The ``set`` field of the report holds the buffer slot (48 to 63 for the writeback entries 0 to 15), and the ``way`` field the reader: 0 for a read that takes a line from a writeback entry into a tracker, 2 for the AXI W channel. The buffer is not written back and its errors do not reach the suspect table, because a slot holds a line only until its write or copy is done.
+The data of the writeback entries waits in a data buffer whose words carry the same SECDED code as the data array. A word with a single-bit error is corrected where the line is read, and the read is logged as ``ErrBufCorrected``. A word with an uncorrectable error poisons its beat in the line that is read, which then goes on poisoned like any poisoned line, and the read is logged as ``ErrBufPoisoned``. The beats of a line may be read in different cycles. The errors of the beats read in one cycle give one report, an uncorrectable error taking precedence, so a line with errors in several beats can give several reports. The ``set`` field of the report holds the buffer slot (48 to 63 for the writeback entries 0 to 15), and the ``way`` field the reader: 0 for a read that takes a line from a writeback entry into a tracker, 2 for the AXI W channel. The buffer is not written back and its errors do not reach the suspect table, because a slot holds a line only until its write or copy is done.
 
 A deleted way's tag entry is not checked: its errors are neither reported nor written back and never reach the suspect table. An upset is reported once. An operation that receives a row through the bypass, because an earlier operation wrote it back, reports no error of that row. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
 
