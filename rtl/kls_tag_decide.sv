@@ -11,6 +11,7 @@ module kls_tag_decide #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic init_done_i,
 
     // Configuration
     input part_cfg_t part_cfg_i[Cfg.partitions],
@@ -301,6 +302,10 @@ module kls_tag_decide #(
       .Cfg    (Cfg),
       .entry_t(tag_entry_t)
   ) u_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (s3_q.valid && !s3_q.init),
+      .init_done_i        (init_done_i),
       .pass_i             (s3_q.op.pass),
       .op_i               (s3_q.op.op),
       .core_i             (s3_q.op.core),
@@ -391,6 +396,10 @@ module kls_tag_decide #(
   kls_tag_hazard #(
       .Cfg(Cfg)
   ) u_hazard (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .valid_i(s3_q.valid && !s3_q.init),
+      .init_done_i(init_done_i),
       .lookup_i(lookup),
       .hit_i(hit),
       .fill_i(fill),
@@ -554,15 +563,15 @@ module kls_tag_decide #(
 
     way_bit = way_mask_t'(1) << entry_way;
 
-    // A background eviction, marked in the transaction id, ends in an invalidating EvCommit
+    // A background eviction ends in an invalidating EvCommit
     // Report alloc only for a core miss, because a stash fill is counted as a stash
     if (commit && delete_fill) begin
       s4_d.row.tags[entry_way]  = '0;
       s4_d.row.fatal[entry_way] = 1'b0;
       s4_d.tag_we |= way_bit;
       s4_d.event_valid = 1'b1;
-      s4_d.event_deleted = !s3_q.op.txn[0];
-      s4_d.event_written = s3_q.op.txn[0];
+      s4_d.event_deleted = !s3_q.op.background_evict;
+      s4_d.event_written = s3_q.op.background_evict;
       s4_d.event_way = entry_way;
       s4_d.event_old_tag = entry.tag;
     end else if (commit && fill) begin
