@@ -557,6 +557,8 @@ held by a request with no pass     ``ErrTagFatal`` once, then an EvCommit and an
 left                               from the maintenance tracker after the request retires
 =================================  ==========================================================
 
+The data of the writeback entries waits in a data buffer whose words carry the same SECDED code as the data array. A word with a single-bit error is corrected where the line is read, and the read is logged as ``ErrBufCorrected``. A word with an uncorrectable error poisons its beat in the line that is read, which then goes on poisoned like any poisoned line, and the read is logged as ``ErrBufPoisoned``. The beats of a line may be read in different cycles. The errors of the beats read in one cycle give one report, an uncorrectable error taking precedence, so a line with errors in several beats can give several reports. The ``set`` field of the report holds the buffer slot (48 to 63 for the writeback entries 0 to 15), and the ``way`` field the reader: 0 for a read that takes a line from a writeback entry into a tracker, 2 for the AXI W channel. The buffer is not written back and its errors do not reach the suspect table, because a slot holds a line only until its write or copy is done.
+
 A deleted way's tag entry is not checked: its errors are neither reported nor written back and never reach the suspect table. An upset is reported once. An operation that receives a row through the bypass, because an earlier operation wrote it back, reports no error of that row. An uncorrectable deletion-map row is reported as ``ErrMapFatal``, and every way of that set counts as deleted until the row is written again by a deletion or restore command for that set.
 
 ==================  =====  ===============================================
@@ -579,13 +581,15 @@ ErrBadWriteData     13     write data that no pull asked for, or an I/O write be
                            out of its place
 ErrSuspectFull      14     suspect table full, error dropped
 ErrSuspectDelete    15     entry deleted by the suspect table
+ErrBufCorrected     16     single-bit error in the data buffer corrected
+ErrBufPoisoned      17     uncorrectable error in the data buffer, beat poisoned
 ==================  =====  ===============================================
 
 Malformed input never hangs the slice: it is dropped and logged.
 
 Several units of a slice can report errors in the same cycle. The slice queues every report of a
 cycle, with its set and way, and sends the queued reports on the event port one per cycle, oldest
-first. Reports of the same cycle are queued in the order tag, data, core write data, I/O write data, ack, directory, memory, ingress, pool, suspect table overflow (``ErrSuspectFull``), suspect table deletion (``ErrSuspectDelete``), so the reports of one unit keep their order. A bad core write-data line and a bad I/O write beat in the same cycle therefore give two ``ErrBadWriteData`` reports. The queue holds eight reports. A
+first. Reports of the same cycle are queued in the order tag, data, core write data, I/O write data, ack, directory, memory, ingress, pool, suspect table overflow (``ErrSuspectFull``), suspect table deletion (``ErrSuspectDelete``), data buffer, so the reports of one unit keep their order. A bad core write-data line and a bad I/O write beat in the same cycle therefore give two ``ErrBadWriteData`` reports. The queue holds eight reports. A
 report that arrives while it is full is dropped and counted in the slice's ``SLICE_ERR_DROPPED``
 register, which the register map document describes (section Slice status).
 

@@ -38,6 +38,7 @@
     logic hint; \
     logic isolated; \
     logic discard; \
+    poison_t scrub_poison; \
     line_state_t line_state; \
   } issue_t; \
   typedef struct packed { \

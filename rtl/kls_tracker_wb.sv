@@ -28,7 +28,11 @@ module kls_tracker_wb #(
     output logic                    wb_commit_write_o,
     output logic                    wb_lb_valid_o,
     output logic [  EntryWidth-1:0] wb_lb_idx_o,
-    output logic [TrackerWidth-1:0] wb_lb_trk_o
+    output logic [TrackerWidth-1:0] wb_lb_trk_o,
+
+    // Line queue room for a copy, and its reservation
+    input  logic copy_allow_i,
+    output logic copy_reserve_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -59,11 +63,13 @@ module kls_tracker_wb #(
   kls_first_set #(
       .Width(Trackers)
   ) u_copy_pick (
-      .vector_i(copy_ready_i),
+      .vector_i(copy_ready_i & {Trackers{copy_allow_i}}),
       .found_o (copy_found),
       .onehot_o(copy_mask_o),
       .index_o (copy_trk)
   );
+
+  assign copy_reserve_o = copy_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
