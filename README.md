@@ -98,7 +98,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88 at the last full run, with 6 listed known misses, of which 5 have since got tests and 1 is unreachable (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -32.6 ns, 5.47 M cells (897,694 registers), missed (see below) | `make synth` |
 | Unit layouts at 320 MHz, slow and fast corners (four units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +921.4 ps, worst hold slack +33.7 ps | `make pnr` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
@@ -123,24 +123,24 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 
 Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.16 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.50 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
-The full-build figure comes from a run on the tree with the registered writeback-entry counts of `kls_wb_bound`, before the fixes of the error queue, the suspect table, the I/O response unit and uncorrectable held entries were merged. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took 44 minutes and 4.9 GB of memory with four threads. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0, and the worst endpoint of the first group shows the same slack in all eight slices.
+The full-build figure comes from a run on this tree, with the writeback entries' data in the data buffer. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took about 20 minutes with three threads on a loaded machine. The same build had 5.79 M cells (966,502 registers) and a worst slack of -467 ps before the writeback data moved into the buffer and before the suspect table and the I/O response unit were retimed. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
-| `u_core.u_pipe.s3_q` | +176 ps | `u_core.u_pipe.u_arrays.tag_raw_q` |
-| `u_core.u_pool_credit.held_q` | +190 ps | `u_core.u_pipe.s4_q` |
-| `u_core.u_pool_credit.outstanding_q` | +195 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.state_q` | +200 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.newer_q` | +252 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.addr_q` | +290 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.ack_seen_q` | +298 ps | `u_core.u_pipe.s4_q` |
-| `u_ingress.out_q` | +313 ps | `u_ingress.u_wdrr.balance_q` |
-| `u_core.u_pipe.s4_q` | +316 ps | `u_core.u_pipe.s4_q` |
-| `u_data_array` bank macros (`wd_in`) | +326 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.state_q` | -112 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_mem_port.u_wb_buffer.addr_q` | -106 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_mem_port.u_wb_buffer.ack_seen_q` | -92 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_mem_port.u_wb_buffer.newer_q` | -42 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_err_queue.slots_q` | -30 ps | `u_err_queue.first_q` |
+| `u_core.u_pool_credit.held_q` | -4 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_core.u_pool_credit.outstanding_q` | -1 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_core.u_pipe.s4_q` | +12 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_core.u_tracker.u_order.retire_part_q` | +81 ps | `u_core.u_tracker.trk_q` |
+| `u_core.u_pipe.u_wb_bound.total_q` | +118 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
 
 ## Layout
 
-The block is laid out unit by unit, because both builds are far past 40,000 cells (5.67 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on two cores. The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup or hold slack at either corner, or a proof that did not end with exit 0.
+The block is laid out unit by unit, because both builds are far past 40,000 cells (5.47 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on two cores. The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup or hold slack at either corner, or a proof that did not end with exit 0.
 
 The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
 
@@ -160,7 +160,7 @@ The other units of the slice have not been laid out yet (the tag pipeline, track
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full-build timing was measured before the fixes of the error queue, the suspect table (up to three reports a cycle), the I/O response unit and uncorrectable held entries were merged, and before uncorrectable entries were isolated at S4 by the pass that finds them. `make synth` was not run on this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB after 39 minutes, beside other jobs, so `make synth` keeps the slice as a module and builds it once. Optimization then stops at the slice ports. The layout estimate that synthesis prints beside the report cannot time paths across those ports, and it puts the worst path 27 ps short of the clock, from `u_pool_credit.held_q` to the slice's `pool_used_o` port, which only the register read mux reads.
+- The full build misses 320 MHz before placement by 112 ps (`make synth`, total negative slack -32.6 ns). Two attempts were made on this tree: the suspect table now resolves its three error ports side by side and keeps each entry's expiry in a flag, and the I/O response unit builds its rotating pointer beside its encoders, which took the worst slack from -467 ps to -271 ps and then to -91 ps before the data buffer merge. The worst paths now run from the S3 partition decision (`alloc_part_q`) through the S4 writeback-entry take into the writeback buffer's state, address, ack and age registers and into the pool credit counters, and inside the error queue from its rotating pointer to its slots. Run to run, the same endpoints moved by up to 200 ps as other parts of the slice changed. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
