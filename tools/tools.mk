@@ -43,3 +43,9 @@ pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Equivalence of one routed unit against its RTL
 # Arguments: top, file list, routed netlist, work folder, cell libraries
 equiv_unit_cmd = tools/equiv_unit.sh $(1) $(2) $(3) $(4) $(5)
+
+# Simulator, synthesized netlist with the ASAP7 cell models, every register from X
+# Arguments: netlist, testbench files, top
+GATESIM_CELL_MODELS = $(wildcard $(SYN_PLATFORM_DIR)/verilog/stdcell/*RVT*.v) \
+  $(SYN_PLATFORM_DIR)/verilog/stdcell/empty.v
+gatesim_cmd = $(SIM) sim -nospecify $(1) $(GATESIM_CELL_MODELS) $(2) --top $(3) --seed 1
