@@ -150,8 +150,11 @@ synth: check-build-full
 # Layout unit by unit, outside CI
 # Each unit is synthesized alone from a wrapper that sets the full-build parameters, placed and
 # routed in its own work folder, and its routed netlist is proved against the RTL.
-# UNIT_MACROS_<unit> names the memory macros of a unit, none in the units listed so far.
-PNR_UNITS ?= kls_wb_bound_full kls_suspect_full kls_err_queue_full kls_ingress_full
+# UNIT_MACROS_<unit> names the memory macros of a unit, which synthesis leaves as black boxes and
+# the equivalence check compares at their pins.
+PNR_UNITS ?= kls_wb_bound_full kls_suspect_full kls_err_queue_full kls_ingress_full \
+  kls_pool_credit_full kls_tag_hazard_full
+UNIT_MACROS_kls_pool_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_CONFIG := syn/pnr/config.mk
@@ -178,7 +181,8 @@ pnr-unit-%:
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/flow_seconds; \
 	echo "pnr: $* place and route done in $$(cat $(PNR_DIR)/$*/flow_seconds) s"
-	@$(call equiv_unit_cmd,$*,syn/pnr/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv,$(SYN_SLOW_LIBS))
+	@$(call equiv_unit_cmd,$*,syn/pnr/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv,$(SYN_SLOW_LIBS) \
+	  $(foreach macro,$(UNIT_MACROS_$*),$(SYN_LIB_DIR)/$(macro).lib))
 
 clean:
 	rm -rf $(BUILD_DIR)
