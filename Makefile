@@ -20,7 +20,7 @@ include tools/tools.mk
 include tools/cocotb.mk
 
 .PHONY: all lint lint-lib elab test coverage formal model synth clean sim-sv sim-sv-verilator py-test \
-  mutants sim-sv-build sim-sv-verilator-build pnr
+  mutants sim-sv-build sim-sv-verilator-build pnr gatesim
 
 all: lint elab test
 
@@ -183,6 +183,26 @@ pnr-unit-%:
 	echo "pnr: $* place and route done in $$(cat $(PNR_DIR)/$*/flow_seconds) s"
 	@$(call equiv_unit_cmd,$*,syn/pnr/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv,$(SYN_SLOW_LIBS) \
 	  $(foreach macro,$(UNIT_MACROS_$*),$(SYN_LIB_DIR)/$(macro).lib))
+
+# Gate-level simulation from X, outside CI
+# The unit is synthesized as for its layout, and its netlist leaves reset in the simulator with
+# every register unknown at the start.
+GATESIM_UNIT := kls_err_queue_full
+GATESIM_DIR := $(BUILD_DIR)/gatesim
+
+gatesim: JOBS := $(PNR_CORES)
+gatesim: SYN_KEEP_MODULES :=
+gatesim:
+	@rm -rf $(GATESIM_DIR)
+	@mkdir -p $(GATESIM_DIR)/synth
+	@echo "gatesim: $(GATESIM_UNIT) synthesis, log in $(GATESIM_DIR)/synth.log"
+	@$(call synth_cmd,$(GATESIM_UNIT),syn/pnr/$(GATESIM_UNIT).f,$(PNR_SDC),$(GATESIM_DIR)/synth) \
+	  > $(GATESIM_DIR)/synth.log 2>&1 || { tail -n 40 $(GATESIM_DIR)/synth.log; exit 1; }
+	@echo "gatesim: $(GATESIM_UNIT) netlist in the simulator, log in $(GATESIM_DIR)/sim.log"
+	@$(call gatesim_cmd,$(GATESIM_DIR)/synth/$(GATESIM_UNIT).v,rtl/kls_pkg.sv dv/gate/kls_err_queue_gate_tb.sv,kls_err_queue_gate_tb) \
+	  > $(GATESIM_DIR)/sim.log 2>&1 || { cat $(GATESIM_DIR)/sim.log; exit 1; }
+	@grep "^gatesim:" $(GATESIM_DIR)/sim.log
+	@grep -q "^gatesim: $(GATESIM_UNIT) passed" $(GATESIM_DIR)/sim.log
 
 clean:
 	rm -rf $(BUILD_DIR)
