@@ -22,10 +22,18 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = $(or $(PIN_BOUND_UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# Pin-bound units
+# These units have far more port bits than cell area, so they take a lower utilization that gives
+# the pins enough die edge: about 0.1 um a pin at every second track, plus a quarter.
+PIN_BOUND_UTILIZATION_kls_stash_full = 2
+PIN_BOUND_UTILIZATION_kls_partition_full = 12
+PIN_BOUND_UTILIZATION_kls_dir_decide_full = 20
+PIN_BOUND_UTILIZATION_kls_directory_full = 20
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
