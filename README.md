@@ -70,6 +70,7 @@ make coverage # line, branch and cover-point coverage of the small build under V
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 make pnr      # layout of the listed units, with an equivalence proof of each (outside CI)
+make gatesim  # synthesized error queue in the simulator from unknown registers (outside CI)
 ```
 
 The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs and coverage.
@@ -98,7 +99,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
-| Unit layouts at 320 MHz, slow and fast corners (four units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +921.4 ps, worst hold slack +33.7 ps | `make pnr` |
+| Unit layouts at 320 MHz, slow and fast corners (eleven units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps | `make pnr` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
 
@@ -149,10 +150,23 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 | `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 68 s | proved, x as don't care |
 | `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 47 s | proved |
 | `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 159 s | proved |
+| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | 43 s | proved |
+| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | 29 s | proved |
+| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | 46 s | proved |
+| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | 34 s | proved, x as don't care |
+| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | 42 s | proved |
+| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | 48 s | proved |
+| `kls_directory_full` (snoop unit) | 12,623 | 21,007 | 22,479 | 0 | 0 | +1414.6 ps | +44.0 ps | +1655.5 ps | +30.2 ps | 84 s | proved, x as don't care |
 
-Every figure was measured by `make pnr` on this tree. The cells after layout leave out fill and tap cells, and no unit holds a memory macro. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. These were the second attempts of all four units. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`.
+Every figure was measured by `make pnr` on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next seven passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
 
-The other units of the slice have not been laid out yet (the tag pipeline, trackers, data array with its macros, pool, directory, memory port, response and I/O units, stash, deletion, maintenance and registers), and neither have the slice and the top. The config takes a unit's macros from `UNIT_MACROS_<unit>`, but no unit with macros has been run, and the equivalence check does not handle macros yet.
+A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each).
+
+The register block and the units that are still changing (the slice and its tag pipeline, tag decision, trackers, memory port, writeback, line and data buffers, response and I/O units and the maintenance unit), have not been laid out. Neither have the data array with its 256 macros, the slice and the top.
+
+### Gate-level simulation from X
+
+`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 11 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run passed, with 476 cycles checked and 20 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. With reset never asserted, the same testbench fails on every cycle.
 
 ## Known issues
 
@@ -178,7 +192,8 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree: with it, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
-- The layout covers four units only (see Layout), each with ideal neighbours at its ports. No path between units, across the slice or through a memory macro has been placed and routed.
+- The layout covers eleven units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
+- Only the error queue runs as a synthesized netlist in the simulator (`make gatesim`), and no synthesized netlist has passed a top-level test.
 - The reference of `kls_suspect_full` for the equivalence checker names one x (at `Index`), so that unit is proved with an x of the RTL allowed to take any value. The source of the x was not traced.
 - The equivalence proofs of `make pnr` let the RTL's registers power up in any state that serves and do not pair the registers one to one. They give no clock-crossing or glitch check, and no synthesis stages are given to the checker as hints.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
