@@ -3,9 +3,12 @@
 
 module kls_err_queue_gate_tb;
 
+  localparam kls_pkg::kls_cfg_t Cfg = kls_pkg::KlsCfgFull;
   localparam int unsigned Sources = kls_pkg::ErrSources;
-  localparam int unsigned ReportWidth = $bits(kls_pkg::err_e) +
-      kls_pkg::set_width(kls_pkg::KlsCfgFull) + kls_pkg::way_width(kls_pkg::KlsCfgFull);
+  localparam int unsigned CodeWidth = $bits(kls_pkg::err_e);
+  localparam int unsigned SetWidth = kls_pkg::set_width(Cfg);
+  localparam int unsigned WayWidth = kls_pkg::way_width(Cfg);
+  localparam int unsigned ReportWidth = CodeWidth + SetWidth + WayWidth;
   localparam int unsigned DropWidth = kls_pkg::ErrDropWidth;
   localparam int unsigned ResetCycles = 10;
   localparam int unsigned IdleCycles = 400;
