@@ -16,24 +16,29 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Memory macros
+# The halo is wider than the platform's 2 um, to leave room for the wires and tie cells at the
+# macros' pin edges, where every M4 track holds a pin.
 export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
-export CORE_UTILIZATION = $(or $(PIN_BOUND_UTILIZATION_$(UNIT)),40)
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
-# Pin-bound units
-# These units have far more port bits than cell area, so they take a lower utilization that gives
-# the pins enough die edge: about 0.1 um a pin at every second track, plus a quarter.
-PIN_BOUND_UTILIZATION_kls_stash_full = 2
-PIN_BOUND_UTILIZATION_kls_partition_full = 12
-PIN_BOUND_UTILIZATION_kls_dir_decide_full = 20
-PIN_BOUND_UTILIZATION_kls_directory_full = 20
+# Units of low utilization
+# Units with far more port bits than cell area take a lower utilization that gives the pins enough
+# die edge, about 0.1 um a pin at every second track plus a quarter. The pool takes one too, because
+# at 40% its register-file macros stood about 2 um apart and the router left shorts at their pin
+# edges.
+UTILIZATION_kls_stash_full = 2
+UTILIZATION_kls_partition_full = 12
+UTILIZATION_kls_dir_decide_full = 20
+UTILIZATION_kls_directory_full = 20
+UTILIZATION_kls_pool_full = 20
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
