@@ -60,8 +60,12 @@ elab-build-%: check-build-%
 	  || { cat $(BUILD_DIR)/elab/kls_llc_$*.log; exit 1; }
 
 # Tests
+# TEST_REUSE names an output folder (build/coverage) whose passing runs of the same tests on this
+# tree count for make test, so that CI runs the unit testbenches under Verilator once.
+TEST_REUSE ?=
+
 test:
-	@python3 dv/run_tests.py --jobs $(JOBS)
+	@python3 dv/run_tests.py --jobs $(JOBS) $(if $(TEST_REUSE),--reuse $(TEST_REUSE))
 
 # Line, branch and cover-point coverage of the small build under Verilator
 # Each run writes its own coverage file, because every run starts in the top folder.
@@ -98,7 +102,7 @@ py-test:
 
 # Units whose mutant rows run, extended in the landing where a unit's own tests first pass
 MUTANT_UNITS := lib ingress tag_pipe partition tracker data_array line_buf mem_port directory pool rsp_out stash \
-  delete maint regs
+  delete maint regs wb_bound err_queue
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 
 # Planted test bugs, run on copies under build/mutants

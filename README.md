@@ -73,7 +73,7 @@ make pnr      # layout of the listed units, with an equivalence proof of each (o
 make gatesim  # synthesized error queue in the simulator from unknown registers (outside CI)
 ```
 
-The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants and test, and then the formal proofs and coverage.
+The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants, coverage, test and the formal proofs. It runs `make test TEST_REUSE=build/coverage`, which counts the passing coverage runs of the unit testbenches that `make test` would run the same way on the same sources instead of running them again (`doc/testplan.rst`, Run time in CI).
 
 ## Measured results
 
@@ -97,7 +97,8 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.19 cycles (+8.5%), met with the contract below | `make test` (`top_isolation`) |
 | Line coverage of `rtl/`, small build | at least 90% | 99.5% (3,205 of 3,220) | `make coverage` |
 | Branch coverage of `rtl/`, small build | at least 90% | 99.0% (1,133 of 1,145) | `make coverage` |
-| Cover points of `doc/testplan.rst` | every one hit | 82 of 88, 6 listed known misses (see Known issues) | `make coverage` |
+| Cover points of `doc/testplan.rst` | every one hit | 82 of 88 at the last full run, with 6 listed known misses, of which 5 have since got tests and 1 is unreachable (see Known issues) | `make coverage` |
+| Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
 | Unit layouts at 320 MHz, slow and fast corners (eleven units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps | `make pnr` |
 
@@ -189,7 +190,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - `top_dbuf_inject` fails until the slice instantiates the data buffer and reports its errors. Its hooks find the banks under the slice's `u_data_buf` (or any child with the buffer's bank and port names) and assume the poison bit above the four code words of a bank word.
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The line buffers, the writeback buffer data and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
-- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree: with it, `top_random_backpressure` failed on the reference model's binding of two Evicts of one pooled line, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles.
+- The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree. With it, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles, the case of `top_dbuf_review_fill_poison`. It also failed `top_random_backpressure` on two Evicts of one pooled line. The reference model bound the commit that empties a pool vector to the first open Evict of the partition instead of the last, which the outcome rules make the one that emptied it, and so flagged a correct order. The model is corrected, and `top_dbuf_review_pool_evicts` sends such Evicts back to back under backpressure.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
 - The layout covers eleven units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
@@ -202,6 +203,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - No upper bound is proved on the wait of a request whose queue was empty for fewer than 16 cycles. In the small build at weights 4:2:1:1 such a request can go 16 cycles without a grant (`wdrr_short_reach`). PDR gave no answer within 600 s for a bound of 40 cycles, and BMC from reset stalls after about 24 cycles.
 - In the full build an idle partition's first request is picked within 24 cycles, which exceeds the 16 of the requirement when more than seven other partitions are boosted in the same cycles. That bound is checked by an assertion in simulation and is not proved.
 - The boost after 8 cycles of an idle partition in debt is reached by the formal jobs only. In `front_wdrr_share` the paced partitions are backlogged after their first request, and the chained probes of `top_targets` cannot show at the ports whether partition 3 was in debt.
-- Six cover points of `doc/testplan.rst` are missed and listed with their reasons in `dv/cover/known_misses.txt`, which `make coverage` prints as known misses without failing. Four are full queues that the directed holds of `top_full_queues` did not fill: the 64-entry ingress buffer, the dataless response queue, and the write queues of the memory port and of the writeback buffer. Two, a reset in I/O traffic and an I/O request in the first open cycle after it, were hit by `top_io_reset` before the review fixes and the back-to-back I/O response unit were merged and are missed since, although the test passes. None of the six causes was traced.
-- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). That is over the half-hour aim, and the two-hour limit on a two-core machine is not shown to hold.
-- `make test` runs over the ten-minute aim (1,041 s on eight jobs). The slowest are `top_suspect_window` (503 s, which waits out the suspect table's window of 2^20 cycles), `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review` and the isolation and random tests. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
+- One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
+- The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
+- A CI run on a clean clone took 48 minutes on eight cores, of which `make test` took 17 (1,041 s for 126 tests) and the test runs of `make coverage` 15 (918 s for 49 runs). Since then the suspect window test runs on a harness with a short window, the long tests start first on a clean clone, and CI runs the unit testbenches under Verilator once. CI was not run again on an idle machine, so the half-hour aim on eight cores is not shown to be met, and the two-hour limit on two cores rests on an estimate from the run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI).
+- `make test` ran over the ten-minute aim (1,041 s on eight jobs) in that CI run. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
