@@ -100,7 +100,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88 at the last full run, with 6 listed known misses, of which 5 have since got tests and 1 is unreachable (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack +176 ps, total negative slack 0 ps, 5.67 M cells (956,462 registers), met (tree described below) | `make synth` |
-| Unit layouts at 320 MHz, slow and fast corners (eleven units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps | `make pnr` |
+| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +21.8 ps | `make pnr` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
 
@@ -158,12 +158,13 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 | `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | 42 s | proved |
 | `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | 48 s | proved |
 | `kls_directory_full` (snoop unit) | 12,623 | 21,007 | 22,479 | 0 | 0 | +1414.6 ps | +44.0 ps | +1655.5 ps | +30.2 ps | 84 s | proved, x as don't care |
+| `kls_regs_full` (with the state of eight slices) | 91,729 | 123,257 | 130,867 | 0 | 0 | +1105.1 ps | +55.7 ps | +1814.6 ps | +21.8 ps | 424 s | proved, x as don't care |
 
-Every figure was measured by `make pnr` on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next seven passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
+Every figure was measured by `make pnr` on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next eight passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
 
 A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It did not route clean in two attempts (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
 
-The register block and the units that are still changing (the slice and its tag pipeline, tag decision, trackers, memory port, writeback, line and data buffers, response and I/O units and the maintenance unit), have not been laid out. Neither have the data array with its 256 macros, the slice and the top.
+The units that are still changing (the slice and its tag pipeline, tag decision, trackers, memory port, writeback, line and data buffers, response and I/O units and the maintenance unit), have not been laid out. Neither have the data array with its 256 macros, the slice and the top.
 
 ### Gate-level simulation from X
 
@@ -193,7 +194,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The data buffer `kls_data_buf` (architecture, Data buffer) is built and passes its unit testbench, but the slice does not use it yet, so the line buffers and the writeback data stay in flops and the buffer's error codes are not reported. Its integration in place of those flops, with a staged scrub of every corrected hit line in the tracker's own slot, is not in this tree. With it, the full build missed 320 MHz by 858 ps from the buffer's bank read through correction into the array write data, and a beat found uncorrectable at a fill was not seen poisoned by an operation on the set in the next two cycles, the case of `top_dbuf_review_fill_poison`. It also failed `top_random_backpressure` on two Evicts of one pooled line. The reference model bound the commit that empties a pool vector to the first open Evict of the partition instead of the last, which the outcome rules make the one that emptied it, and so flagged a correct order. The model is corrected, and `top_dbuf_review_pool_evicts` sends such Evicts back to back under backpressure.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,010), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
-- The layout covers eleven units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
+- The layout covers twelve units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
 - The sharer pool (`kls_pool_full`, 1,067 cells after synthesis with 16 `fakeregfile_128x64` macros) misses the layout target. The first attempt (40% utilization, 2 um macro halo) left 1,074 router DRC violations, and the second (20%, 6 um) left 594, 487 of them on M4 (245 metal spacing, 134 shorts, 130 end-of-line keep-out, 67 end-of-line spacing, 18 cut spacing and cut shorts). They lie mostly at the macros' pin edges, where every M4 track holds a pin. The extraction then refuses the layout (121 faults), so no routed slack exists. The setup slack after global routing is +1505.0 ps at the slow corner. These figures were measured by `make pnr-unit-kls_pool_full`, which stops before its equivalence check, so the routed netlist of each attempt was proved equal to the RTL by `tools/equiv_unit.sh` run by hand, with the macros compared at their pins. The data array with its 256 macros was not run.
 - Only the error queue runs as a synthesized netlist in the simulator (`make gatesim`), and no synthesized netlist has passed a top-level test.
 - The reference of `kls_suspect_full` for the equivalence checker names one x (at `Index`), so that unit is proved with an x of the RTL allowed to take any value. The source of the x was not traced.
