@@ -164,7 +164,7 @@ Every figure was measured by `make pnr` on this tree. The cells after layout lea
 
 A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It did not route clean in two attempts (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
 
-The units that are still changing (the slice and its tag pipeline, tag decision, trackers, memory port, writeback, line and data buffers, response and I/O units and the maintenance unit), have not been laid out. Neither have the data array with its 256 macros, the slice and the top.
+The units that are still changing have not been laid out: the tag pipeline and tag decision, the trackers, the memory port, the writeback, line and data buffers, the response and I/O units and the maintenance unit. Neither have the data array with its 256 macros, the slice and the top.
 
 ### Gate-level simulation from X
 
