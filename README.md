@@ -147,20 +147,20 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 
 | Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Flow time | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | 69 s | proved |
-| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 68 s | proved, x as don't care |
-| `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 47 s | proved |
-| `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 159 s | proved |
-| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | 43 s | proved |
-| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | 29 s | proved |
-| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | 46 s | proved |
-| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | 34 s | proved, x as don't care |
-| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | 42 s | proved |
-| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | 48 s | proved |
-| `kls_directory_full` (snoop unit) | 12,623 | 21,007 | 22,479 | 0 | 0 | +1414.6 ps | +44.0 ps | +1655.5 ps | +30.2 ps | 84 s | proved, x as don't care |
-| `kls_regs_full` (with the state of eight slices) | 91,729 | 123,257 | 130,867 | 0 | 0 | +1105.1 ps | +55.7 ps | +1814.6 ps | +21.8 ps | 424 s | proved, x as don't care |
+| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | 39 s | proved |
+| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 47 s | proved, x as don't care |
+| `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 42 s | proved |
+| `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 143 s | proved |
+| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | 53 s | proved |
+| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | 44 s | proved |
+| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | 65 s | proved |
+| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | 83 s | proved, x as don't care |
+| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | 56 s | proved |
+| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | 45 s | proved |
+| `kls_directory_full` (snoop unit) | 12,623 | 21,007 | 22,479 | 0 | 0 | +1414.6 ps | +44.0 ps | +1655.5 ps | +30.2 ps | 190 s | proved, x as don't care |
+| `kls_regs_full` (with the state of eight slices) | 91,729 | 123,257 | 130,867 | 0 | 0 | +1105.1 ps | +55.7 ps | +1814.6 ps | +21.8 ps | 1011 s | proved, x as don't care |
 
-Every figure was measured by `make pnr` on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next eight passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
+Every figure was measured by one `make pnr` run of all twelve units on this tree, which passed. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next eight passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
 
 A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It did not route clean in two attempts (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
 
