@@ -20,7 +20,7 @@ include tools/tools.mk
 include tools/cocotb.mk
 
 .PHONY: all lint lint-lib elab test coverage formal model synth clean sim-sv sim-sv-verilator py-test \
-  mutants sim-sv-build sim-sv-verilator-build pnr
+  mutants sim-sv-build sim-sv-verilator-build pnr gatesim
 
 all: lint elab test
 
@@ -154,8 +154,12 @@ synth: check-build-full
 # Layout unit by unit, outside CI
 # Each unit is synthesized alone from a wrapper that sets the full-build parameters, placed and
 # routed in its own work folder, and its routed netlist is proved against the RTL.
-# UNIT_MACROS_<unit> names the memory macros of a unit, none in the units listed so far.
-PNR_UNITS ?= kls_wb_bound_full kls_suspect_full kls_err_queue_full kls_ingress_full
+# UNIT_MACROS_<unit> names the memory macros of a unit, which synthesis leaves as black boxes and
+# the equivalence check compares at their pins.
+PNR_UNITS ?= kls_wb_bound_full kls_suspect_full kls_err_queue_full kls_ingress_full \
+  kls_pool_credit_full kls_tag_hazard_full kls_partition_full \
+  kls_delete_full kls_stash_full kls_dir_decide_full kls_directory_full kls_regs_full
+UNIT_MACROS_kls_pool_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_CONFIG := syn/pnr/config.mk
@@ -182,7 +186,28 @@ pnr-unit-%:
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/flow_seconds; \
 	echo "pnr: $* place and route done in $$(cat $(PNR_DIR)/$*/flow_seconds) s"
-	@$(call equiv_unit_cmd,$*,syn/pnr/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv,$(SYN_SLOW_LIBS))
+	@$(call equiv_unit_cmd,$*,syn/pnr/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv,$(SYN_SLOW_LIBS) \
+	  $(foreach macro,$(UNIT_MACROS_$*),$(SYN_LIB_DIR)/$(macro).lib))
+
+# Gate-level simulation from X, outside CI
+# The unit is synthesized as for its layout, and its netlist leaves reset in the simulator with
+# every register unknown at the start.
+GATESIM_UNIT := kls_err_queue_full
+GATESIM_DIR := $(BUILD_DIR)/gatesim
+
+gatesim: JOBS := $(PNR_CORES)
+gatesim: SYN_KEEP_MODULES :=
+gatesim:
+	@rm -rf $(GATESIM_DIR)
+	@mkdir -p $(GATESIM_DIR)/synth
+	@echo "gatesim: $(GATESIM_UNIT) synthesis, log in $(GATESIM_DIR)/synth.log"
+	@$(call synth_cmd,$(GATESIM_UNIT),syn/pnr/$(GATESIM_UNIT).f,$(PNR_SDC),$(GATESIM_DIR)/synth) \
+	  > $(GATESIM_DIR)/synth.log 2>&1 || { tail -n 40 $(GATESIM_DIR)/synth.log; exit 1; }
+	@echo "gatesim: $(GATESIM_UNIT) netlist in the simulator, log in $(GATESIM_DIR)/sim.log"
+	@$(call gatesim_cmd,$(GATESIM_DIR)/synth/$(GATESIM_UNIT).v,rtl/kls_pkg.sv dv/gate/kls_err_queue_gate_tb.sv,kls_err_queue_gate_tb) \
+	  > $(GATESIM_DIR)/sim.log 2>&1 || { cat $(GATESIM_DIR)/sim.log; exit 1; }
+	@grep "^gatesim:" $(GATESIM_DIR)/sim.log
+	@grep -q "^gatesim: $(GATESIM_UNIT) passed" $(GATESIM_DIR)/sim.log
 
 clean:
 	rm -rf $(BUILD_DIR)

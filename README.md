@@ -70,6 +70,7 @@ make coverage # line, branch and cover-point coverage of the small build under V
 make model    # protocol models (outside CI)
 make synth    # full-build synthesis (outside CI)
 make pnr      # layout of the listed units, with an equivalence proof of each (outside CI)
+make gatesim  # synthesized error queue in the simulator from unknown registers (outside CI)
 ```
 
 The test command is `make test`. `.ci/run` installs what the checks need and runs lint, elab, mutants, coverage, test and the formal proofs. It runs `make test TEST_REUSE=build/coverage`, which counts the passing coverage runs of the unit testbenches that `make test` would run the same way on the same sources instead of running them again (`doc/testplan.rst`, Run time in CI).
@@ -99,7 +100,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Cover points of `doc/testplan.rst` | every one hit | 82 of 88 at the last full run, with 6 listed known misses, of which 5 have since got tests and 1 is unreachable (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -32.6 ns, 5.47 M cells (897,694 registers), missed (see below) | `make synth` |
-| Unit layouts at 320 MHz, slow and fast corners (four units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +921.4 ps, worst hold slack +33.7 ps | `make pnr` |
+| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +21.8 ps | `make pnr` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
 
@@ -146,14 +147,28 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 
 | Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Flow time | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | 69 s | proved |
-| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 68 s | proved, x as don't care |
-| `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 47 s | proved |
-| `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 159 s | proved |
+| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | 39 s | proved |
+| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 47 s | proved, x as don't care |
+| `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 42 s | proved |
+| `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 143 s | proved |
+| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | 53 s | proved |
+| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | 44 s | proved |
+| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | 65 s | proved |
+| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | 83 s | proved, x as don't care |
+| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | 56 s | proved |
+| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | 45 s | proved |
+| `kls_directory_full` (snoop unit) | 12,623 | 21,007 | 22,479 | 0 | 0 | +1414.6 ps | +44.0 ps | +1655.5 ps | +30.2 ps | 190 s | proved, x as don't care |
+| `kls_regs_full` (with the state of eight slices) | 91,729 | 123,257 | 130,867 | 0 | 0 | +1105.1 ps | +55.7 ps | +1814.6 ps | +21.8 ps | 1011 s | proved, x as don't care |
 
-Every figure was measured by `make pnr` on this tree. The cells after layout leave out fill and tap cells, and no unit holds a memory macro. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. These were the second attempts of all four units. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`.
+Every figure was measured by one `make pnr` run of all twelve units on this tree, which passed. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next eight passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
 
-The other units of the slice have not been laid out yet (the tag pipeline, trackers, data array with its macros, pool, directory, memory port, response and I/O units, stash, deletion, maintenance and registers), and neither have the slice and the top. The config takes a unit's macros from `UNIT_MACROS_<unit>`, but no unit with macros has been run, and the equivalence check does not handle macros yet.
+A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It did not route clean in two attempts (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
+
+The units that are still changing have not been laid out: the tag pipeline and tag decision, the trackers, the memory port, the writeback, line and data buffers, the response and I/O units and the maintenance unit. Neither have the data array with its 256 macros, the slice and the top.
+
+### Gate-level simulation from X
+
+`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 11 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run passed, with 476 cycles checked and 20 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. With reset never asserted, the same testbench fails on every cycle.
 
 ## Known issues
 
@@ -177,7 +192,9 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The slice keeps only the writeback entries' data in the data buffer `kls_data_buf` (architecture, Data buffer). The trackers' slots are not connected, so the trackers' lines stay in the flops of `kls_line_buf` (about 49,000 flops per slice with 48-to-1 line muxes), the buffer's core data and I/O readers are unused, copies from a tracker into a writeback entry are made by the commit unit and not by a pipeline pass, and only one corrected hit line waits for its write-back at a time. A read that forwards from a writeback entry reads the entry at S2 and corrects the line at S3 into a register, as planned. The new copy and victim paths were run with the top-level suite on the small build, and the full build was not synthesized with the buffer.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,180), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
-- The layout covers four units only (see Layout), each with ideal neighbours at its ports. No path between units, across the slice or through a memory macro has been placed and routed.
+- The layout covers twelve units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
+- The sharer pool (`kls_pool_full`, 1,067 cells after synthesis with 16 `fakeregfile_128x64` macros) misses the layout target. The first attempt (40% utilization, 2 um macro halo) left 1,074 router DRC violations, and the second (20%, 6 um) left 594, 487 of them on M4 (245 metal spacing, 134 shorts, 130 end-of-line keep-out, 67 end-of-line spacing, 18 cut spacing and cut shorts). They lie mostly at the macros' pin edges, where every M4 track holds a pin. The extraction then refuses the layout (121 faults), so no routed slack exists. The setup slack after global routing is +1505.0 ps at the slow corner. These figures were measured by `make pnr-unit-kls_pool_full`, which stops before its equivalence check, so the routed netlist of each attempt was proved equal to the RTL by `tools/equiv_unit.sh` run by hand, with the macros compared at their pins. The data array with its 256 macros was not run.
+- Only the error queue runs as a synthesized netlist in the simulator (`make gatesim`), and no synthesized netlist has passed a top-level test.
 - The reference of `kls_suspect_full` for the equivalence checker names one x (at `Index`), so that unit is proved with an x of the RTL allowed to take any value. The source of the x was not traced.
 - The equivalence proofs of `make pnr` let the RTL's registers power up in any state that serves and do not pair the registers one to one. They give no clock-crossing or glitch check, and no synthesis stages are given to the checker as hints.
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. `top_ecc_held_busy` covers four such ReadUniques that retire while the maintenance tracker waits for a snoop, so their trackers keep the records until it is free. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
