@@ -279,7 +279,7 @@ The AXI memory model takes two by default, so a held W channel soon holds AW as 
      - ``top_full_queues``
    * - ``full_mem_write_queue``
      - the write queue of the memory port
-     - ``top_full_w_queue``
+     - none since the writeback data moved into the data buffer, unreachable by reasoning (known miss); ``top_full_w_queue`` hit it before
    * - ``full_wb_write_queue``
      - the write queue of the writeback buffer
      - none, unreachable (known miss)
@@ -407,11 +407,12 @@ With eight I/O requests open a port can stay quiet for tens of cycles, so ``top_
 Missed cover points
 ~~~~~~~~~~~~~~~~~~~
 
-The point below is missed.
+The points below are missed.
 It is listed with its reason in ``dv/cover/known_misses.txt``, which the report reads, so it prints the point as a known miss and does not fail on it.
 Any other missed point still fails ``make coverage``, and so does a known miss that a run hits, until it leaves the list.
 
 * ``full_wb_write_queue``: the point cannot be reached. The write queue of the writeback buffer has 16 places, as many as the buffer has entries, and holds only committed entries that wait for their write address. Whenever the queue is not empty at the start of a cycle, the write-address candidate register of the memory port either takes its head in that cycle or already holds another committed entry that has left the queue. A sixteenth queued entry would then need 17 entries in use, so at most 15 wait in the queue.
+* ``full_mem_write_queue``: ``top_full_w_queue`` reached it before the writeback entries' data moved into the data buffer. The queue now holds committed entries that wait for the buffer's W reader. It has 16 places, one per writeback entry, and whenever the reader refuses a request it still holds an earlier entry whose beats have not all left, so by reasoning at most 15 wait in the queue. This was not traced in simulation.
 
 Long tests
 ----------
