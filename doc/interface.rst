@@ -264,7 +264,7 @@ The event port reports, in every cycle, at most one change of a tag entry and at
 ================  ==================  ===============================================================
 Field             Width (full/small)  Meaning
 ================  ==================  ===============================================================
-err               4                   error code (0 none, see Errors)
+err               5                   error code (0 none, see Errors)
 err_set, err_way  10, 4 / 10, 3       location of the error
 kind              3                   0 none, 1 EvCommit, 2 EvDeleted, 3 EvError, 4 EvInitDone,
                                       5 EvNoAlloc

@@ -173,8 +173,10 @@ def test_not_served_is_flagged():
 
 
 def test_deletion_without_cause():
+    print("an unasked deletion is taken as an isolated entry and flagged when no ErrTagFatal follows")
     bench = started()
-    flagged("deleted", bench.deleted, SET, 2)
+    bench.deleted(SET, 2)
+    flagged("error-log", bench.model.finish)
 
 
 def test_deletion_never_reported():
@@ -417,7 +419,8 @@ def test_no_suspect_deletion_after_window():
     model.expect_error(Err.POOL_CORRECTED, 3)
     for cycle in (10, 2000, 10 + WINDOW_MAX + 100):
         error(bench, Err.POOL_CORRECTED, SET, 2, cycle=cycle)
-    flagged("deleted", bench.deleted, SET, 2)
+    bench.deleted(SET, 2)
+    flagged("error-log", model.finish)
 
 
 def test_map_corrected_is_not_suspect():
@@ -568,4 +571,5 @@ def test_declared_errors_below_three():
         model.cycle = cycle
         model.declare_corrected(0, SET, 2)
         error(bench, Err.TAG_CORRECTED, SET, 2, cycle=cycle)
-    flagged("deleted", bench.deleted, SET, 2)
+    bench.deleted(SET, 2)
+    flagged("error-log", model.finish)

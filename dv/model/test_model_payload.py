@@ -13,11 +13,11 @@ def test_widths_per_build():
         "small": {"core_req": 64, "core_wdata": 1034, "core_rsp": 19, "core_data": 1048,
                   "snp_req": 64, "snp_ack": 1039, "io_req": 66, "io_wdata": 266,
                   "io_rsp": 276, "axi_aw": 67, "axi_w": 290, "axi_b": 8, "axi_ar": 67,
-                  "axi_r": 265, "event": 103},
+                  "axi_r": 265, "event": 104},
         "full": {"core_req": 68, "core_wdata": 1034, "core_rsp": 21, "core_data": 1050,
                  "snp_req": 88, "snp_ack": 1041, "io_req": 72, "io_wdata": 266,
                  "io_rsp": 276, "axi_aw": 67, "axi_w": 290, "axi_b": 8, "axi_ar": 67,
-                 "axi_r": 265, "event": 111},
+                 "axi_r": 265, "event": 112},
     }
     for build, table in expected.items():
         for name, bits in table.items():

@@ -33,7 +33,7 @@ def _layouts(build):
         "axi_b": [("id", AXI_ID_BITS), ("resp", 2)],
         "axi_ar": list(axi_addr),
         "axi_r": [("id", AXI_ID_BITS), ("data", BEAT_BITS), ("resp", 2), ("last", 1)],
-        "event": [("err", 4), ("err_set", build.set_bits), ("err_way", build.way_bits),
+        "event": [("err", 5), ("err_set", build.set_bits), ("err_way", build.way_bits),
                   ("kind", 3), ("hit", 1), ("alloc", 1), ("opcode", 4), ("req_part", part),
                   ("tracker", tracker), ("set", build.set_bits), ("way", build.way_bits),
                   ("line_valid", 1), ("line_addr", LINE_ADDR_BITS), ("line_part", part),
