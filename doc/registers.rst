@@ -9,10 +9,13 @@ as offsets, field masks and shifts.
 Access rules
 ------------
 
-The port takes a 16-bit byte address and 32-bit data and answers with zero wait states
-(``PREADY`` is tied high). Every register is 32 bits wide at a four-byte aligned address. Read
-data and the error response are decided in the setup phase of a transfer, so a read returns the
-value that the register held in that cycle.
+The port takes a 16-bit byte address and 32-bit data. ``PREADY`` is low while the logic is in
+reset and high from the third rising edge of ``clk_i`` after ``rst_ni`` rises, one cycle after
+the logic leaves reset. The registers are served from the first cycle after the logic leaves
+reset, so a transfer whose setup phase falls in that cycle or later completes with zero wait
+states, and an access begun earlier waits. Every register is 32 bits wide at a four-byte aligned
+address. Read data and the error response are decided in the setup phase of a transfer, so a
+read returns the value that the register held in that cycle.
 
 * An access to an address that is not in the map, or whose bits 1:0 are not zero, completes
   with ``PSLVERR``. A read then returns zero and a write changes nothing.
@@ -588,11 +591,13 @@ Each slice counts the commit and no-allocate events on its event port (kinds ``E
    * - ``EvNoAlloc`` with ``opcode`` IoWrite
      - ``STASH_MEMORY`` of ``line_part``
 
-Every other event, and every event of another kind, leaves the counters alone. A slice sets
-``alloc`` only in the commit that allocates a way, and not in the fill pass, so a miss is
-counted once. A read that misses and is served without allocation reports an ``EvNoAlloc`` and
-is counted as a miss. The counters wrap at 2\ :sup:`32`. A write loads a counter with the
-written value, and it wins over an event counted in the same cycle.
+Every other event, and every event of another kind, leaves the counters alone. A core miss
+reports one ``EvCommit`` for its new line, from its fill pass, with ``alloc`` set, and the fill
+of a stash has ``alloc`` clear, so a miss is counted once. A read that misses and is served
+without allocation reports an ``EvNoAlloc`` and is counted as a miss. The counters wrap at
+2\ :sup:`32`. The slice counts an event in the cycle after it shows on the event port. A write
+loads a counter with the written value, and a write whose access phase falls in the cycle in
+which an event is counted wins over that event.
 
 ``OCCUPANCY`` and ``POOL_USED`` are read from the slice as they stand. The occupancy of a
 partition counts lines from the allocation decision on, so lines still being filled are
@@ -603,10 +608,10 @@ Initialization
 --------------
 
 After reset every slice clears the tag, directory, replacement and deletion-map entries of one
-set per cycle. It starts one cycle after reset and sets ``INIT_DONE`` six cycles after its last
-set, so with 1024 sets the bit rises 1032 cycles after the slice leaves reset. The request ports
-stay closed until both ``INIT_DONE`` and ``CTRL.ENABLE`` are set. APB transfers are served during
-the sweep.
+set per cycle. It takes set 0 two cycles after the logic leaves reset and set 1023 at the
+1025th, and ``STATUS.INIT_DONE`` reads 1 from the 1033rd rising edge of ``clk_i`` after
+``rst_ni`` rises. The request ports stay closed until both ``INIT_DONE`` and ``CTRL.ENABLE`` are
+set. APB transfers are served during the sweep.
 
 A typical start is therefore: write the partition configuration, write the deletion list as
 maintenance commands (at most four outstanding per slice, so read and remove responses as you
