@@ -228,7 +228,7 @@ txn_id             8                   transaction id of the request
 rsp                2                   0 IoRspPull, 1 IoRspComp, 2 IoRspData
 =================  ==================  ============================================
 
-An IoWrite is answered with IoRspPull. The sender then sends the four beats of the line in the order 0 to 3 with the pulled tracker id, and the beats of different writes may interleave. The slice counts the beats of each write and decides the write at the fourth. A beat whose ``beat`` field or ``last`` bit does not match its position in that count is written at its position with its poison bit set, and logged as ``ErrBadWriteData``. The slice answers IoRspComp when the write has taken effect, that is when the line is in place in the slice or queued for memory (see I/O requests and stashing). An IoRead is answered with four IoRspData beats, 0 to 3, on consecutive transfers of the response channel. I/O requests send no CompAck. I/O write data for a tracker that has no I/O write waiting for data is dropped and logged as ``ErrBadWriteData``.
+An IoWrite is answered with IoRspPull. The sender then sends the four beats of the line in the order 0 to 3 with the pulled tracker id, and the beats of different writes may interleave. The slice counts the beats of each write. The write is decided by its lookup pass, which comes after the fourth beat and after every earlier request to its line has retired, or, when that pass snoops private holders of the line, by the completion pass after their acks. The stash permission and quota that the deciding pass reads apply. A beat whose ``beat`` field or ``last`` bit does not match its position in the count is written at its position with its poison bit set, and logged as ``ErrBadWriteData``. The slice answers IoRspComp when the write has taken effect, that is when the line is in place in the slice or queued for memory (see I/O requests and stashing). An IoRead is answered with four IoRspData beats, 0 to 3, on consecutive transfers of the response channel. I/O requests send no CompAck. I/O write data for a tracker that has no I/O write waiting for data is dropped and logged as ``ErrBadWriteData``.
 
 The slice sends its I/O messages back to back. When the channel is idle and a message falls due, ``io_rsp_valid_o`` rises in the next cycle. When a message is due in the cycle of the last transfer of the message before it, that next message is offered in the following cycle, so while ``io_rsp_ready_i`` is high there is no idle cycle between messages. A stream of IoReads can therefore fill every cycle of the channel, one line per four cycles.
 
@@ -344,8 +344,9 @@ ReadShared       owner pointer (other core)      SnpShared to the owner; after i
                                                  keeps); pool pointer or cluster vector of both cores
 ReadUnique       line not in the slice or none   DataUnique; requester becomes the owner
 ReadUnique       cluster vector, pool pointer    SnpInvalidate to every other possible holder; after all
-                 or owner                        acks, DataUnique (with dirty ack data if any); requester
-                                                 becomes the owner
+                 or owner                        acks, DataUnique (with dirty ack data if any, which the
+                                                 slice also keeps, so the line is dirty); requester becomes
+                                                 the owner
 CleanUnique      owner pointer to the requester  RspComp
 CleanUnique      pool pointer with the           SnpInvalidate to every other core in the vector (none if
                  requester's bit                 there is none); after all acks, RspComp; requester becomes
@@ -367,14 +368,16 @@ The slice never sends data of a line whose owner pointer names another core unti
 
 Dirty ack data is taken only from the core that the owner pointer names. An AckData from any other snooped core (one covered by a cluster bit or a pool vector) is accepted as an ack, its data is dropped, and the line keeps the slice's copy. Such a core can only send stale data, for example a copy that it kept after answering the pull of its own WriteBack.
 
-A request that snoops writes the new directory state after all of its acks have arrived, in a completion pass, and the EvCommit of that pass comes before the data response or RspComp. A miss writes the new line, its owner partition and its directory state in a fill pass, after the memory data has arrived and the victim's back-invalidation acks are all in. Until that EvCommit the event port still shows the victim in that way. A request that changes no field of the tag entry (a ReadShared that finds its cluster bit already set, a dropped WriteBack, an Evict from a core that is not the owner) may or may not report an EvCommit. The owner partition of a line never changes while the line stays valid.
+A request that snoops writes the new directory state after all of its acks have arrived, in a completion pass, and the EvCommit of that pass comes before the data response or RspComp. A miss writes the new line, its owner partition and its directory state in a fill pass, after the memory data has arrived and the victim's back-invalidation acks are all in. Until that EvCommit the event port still shows the victim in that way. A request that changes no field of the tag entry (a dropped WriteBack, an Evict from a core that is not the owner) may or may not report an EvCommit. Every core read that finds its line (ReadShared, ReadUnique, or CleanUnique served as a read) reports an EvCommit with ``hit`` set, so ``HITS`` counts every such read. The owner partition of a line never changes while the line stays valid.
 
-A core never requests a line that it holds, except CleanUnique for a shared copy, and never has two requests with the same ``txn_id`` outstanding in one slice. After a data response with ``no_alloc`` it answers with the kind of CompAck that the table above gives. A CompAck of the other kind still ends the transaction and is logged as ``ErrBadAck``: a plain CompAck where CompAckData was due writes nothing to memory, and the data of a CompAckData where a plain CompAck was due is dropped.
+A core never requests a line that it holds, except CleanUnique for a shared copy, and never has two requests with the same ``txn_id`` outstanding in one slice. A core has at most one request per line outstanding in a slice, except that after an Evict, or after answering the pull of its WriteBack, it may request the line again before the RspWbComp arrives. After a data response with ``no_alloc`` it answers with the kind of CompAck that the table above gives. A CompAck of the other kind still ends the transaction and is logged as ``ErrBadAck``: a plain CompAck where CompAckData was due writes nothing to memory, and the data of a CompAckData where a plain CompAck was due is dropped.
 
 Allocation
 ~~~~~~~~~~
 
 A line is allocated in a way of the requesting partition's way mask that is not deleted and whose line is not in use by another request. If the partition is at its maximum occupancy, only its own valid lines may be replaced. Otherwise invalid ways are taken first, then any line except lines of other partitions at or below their minimum occupancy. The partition's own pseudo-LRU tree picks among the remaining ways. A replaced line that private caches hold is first invalidated in them with SnpInvalidate, and a dirty replaced line is written to memory. Occupancy is counted per partition and slice from the allocation decision, so no partition exceeds its maximum.
+
+Each partition keeps a binary tree of ways-1 bits per set. A ReadShared, ReadUnique or CleanUnique whose lookup pass finds its line or allocates a way, and a stash that allocates a way, point every node on the path to that way away from it, in the tree of the requesting partition (the target partition for a stash). The victim is found from the root by following each node, except where that side holds no way that may be chosen.
 
 A way that another request is using is never chosen: a way whose line a request found at its lookup pass, from that pass until the request retires, and a way that a miss has chosen for its new line, until the miss retires. Note that such a way can still show as invalid on the event port while its miss waits for memory. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc`` and reports an EvNoAlloc.
 
@@ -456,7 +459,7 @@ A slice opens the core request port of a partition when one more request fits, a
 request port when two fit, because both can arrive in the same cycle. When exactly one more
 request fits, the slice opens the core port and the I/O port of that partition in alternate
 cycles, so a partition whose cores keep its entries full still receives I/O requests. Note that a
-partition with ``PART_ENTRIES.MAX`` below 2 never receives I/O requests. The reserves of all
+partition with ``PART_ENTRIES.MAX`` of 0 receives no requests. The reserves of all
 partitions should add up to at most 64. When they add up to more, there is no shared rest and
 the buffer is still never overrun.
 
@@ -529,7 +532,7 @@ There is one clock domain and one reset. The assertion of ``rst_ni`` is asynchro
 
 After reset, each slice clears its tag, directory, replacement and deletion-map arrays, one set per cycle, which takes 1024 cycles and a few more to drain. The status register shows initialization done per slice, and each slice reports EvInitDone on its event port. The data array is not cleared, because no invalid way is ever read.
 
-The registers are served from the first cycle after reset. Deletion commands written during the sweep are queued and run after it. The request ports open when the sweep of the slice is done and software has set the enable bit. Until then, every ready bit of the request channels is low, so no port accepts a transfer while the logic behind it is in reset or initializing. The write-data ready is low until the sweep ends.
+The registers are served from the first cycle after the logic leaves reset. ``apb_pready_o`` rises one cycle later, at the third rising edge of ``clk_i`` after ``rst_ni`` rises, so an APB access begun before the logic leaves reset waits. Deletion commands written during the sweep are queued and run after it. The request ports open when the sweep of the slice is done and software has set the enable bit. Until then, every ready bit of the request channels is low, so no port accepts a transfer while the logic behind it is in reset or initializing. The write-data ready is low until the sweep ends.
 
 A request that arrives in the first cycle after the ports open is accepted. Reset in the middle of traffic discards every request, tracker and buffered line. Memory transactions in flight at that moment are abandoned, so the memory model must be reset with the cache.
 
@@ -613,12 +616,12 @@ An entry is deleted by a register command, by the suspect table or after it is f
 #. The private holders are invalidated with SnpInvalidate, dirty or owned data is written to memory through the writeback entry kept for deletions, and the tag entry is invalidated. An EvDeleted names the set and way.
 #. A fill that was already under way when the bit was set completes and is then flushed by the deletion.
 
-A deletion of an invalid entry that is not deleted sets the bit, reports EvDeleted and completes. A deletion of an entry that is already deleted completes with ``DONE``, reports no second EvDeleted and changes nothing else. An entry of a set whose map row is uncorrectable does not count as already deleted here, so its deletion runs as above. A restore clears the bit and writes the tag entry invalid with good check bits, and the entry can be allocated from the next request on. A line lost with an uncorrectable tag entry stays counted in its partition's occupancy, and its pool entry stays taken, until reset, even after a restore. A deletion or restore command for a set whose map row is uncorrectable writes the row with every other way deleted.
+A deletion of an invalid entry that is not deleted sets the bit, reports EvDeleted and completes. A deletion of an entry that is already deleted completes with ``DONE``, reports no second EvDeleted and changes nothing else. An entry of a set whose map row is uncorrectable does not count as already deleted here, so its deletion runs as above. A restore clears the bit and writes the tag entry invalid with good check bits, and the entry can be allocated from the next request on. A restore of an entry that is not deleted completes with ``DONE`` and changes nothing. A line lost with an uncorrectable tag entry stays counted in its partition's occupancy, and its pool entry stays taken, until reset, even after a restore. A deletion or restore command for a set whose map row is uncorrectable writes the row with every other way deleted.
 
 Registers
 ---------
 
-The register map is given in the register map document, and software sees it through the C header ``sw/include/kls_regs.h``. Configuration changes take effect immediately. Each operation reads the configuration once. A lowered pool quota stops new pool credits from the second cycle after the register write. Pool entries and credits that the partition already holds stay until they are freed or returned, so until then the partition can hold more pool entries than its new quota, and a credit granted in those two cycles can still take an entry. A lowered stash quota or a cleared permission bit applies to I/O writes decided after the write, and stashed lines already in the set stay.
+The register map is given in the register map document, and software sees it through the C header ``sw/include/kls_regs.h``. Configuration changes take effect immediately. Each operation reads the configuration once. A lowered pool quota stops new pool credits from the second cycle after the register write. Pool entries and credits that the partition already holds stay until they are freed or returned, so until then the partition can hold more pool entries than its new quota, and a credit granted in those two cycles can still take an entry. A lowered stash quota or a cleared permission bit applies to the I/O writes whose deciding pass comes after the register write, and stashed lines already in the set stay.
 
 Features not yet served
 -----------------------
