@@ -87,7 +87,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | AXI read bandwidth on streaming misses, every victim dirty | at least 90% | 100% | `make test` (`top_targets_victims`) |
 | AXI read bandwidth on streaming misses, victims modified in a core that acks with data | at least 90% | 100% | `make test` (`top_targets_victims`) |
 | AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 93.0% (92.8% with the same limits and no flood) | `make test` (`top_targets_flood`) |
-| Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
+| Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% of its share | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
 | Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice, also for probes sent 16 cycles after the EvCommit of a boosted probe | `make test` (`top_targets`) |
 | Shares with partition 0 backlogged at weight 8 and fifteen partitions at weight 1 each sending a request every 17 cycles (full build, ingress unit testbench) | each within 3% of its weighted max-min share (34.78% and 4.35%) | 34.78% for partition 0, 4.35% for each of the others (6,956 and 869 or 870 of 20,000 admissions in 20,000 cycles) | `make test` (`front_wdrr_share`) |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
