@@ -137,6 +137,11 @@ module tb_maint;
   int unsigned rebuilt = 0;
   bit          expect_isolated = 1'b0;
   bit          expect_discard = 1'b0;
+  bit          expect_first = 1'b1;
+  part_t       expect_part = '0;
+  int unsigned repassed = 0;
+  int unsigned evictions_held = 0;
+  int unsigned evictions_rescanned = 0;
   bit          keep_open = 1'b0;
   trk_t        keep_expected;
   int unsigned suspect_expected = 0;
@@ -213,15 +218,17 @@ module tb_maint;
         pass.pass == kls_pkg::PassMaint && pass.tracker == trk_t'(MaintTracker) &&
           pass.addr[kls_pkg::set_width(
         Cfg
-        )-1:0] == set_t'(command.set) && pass.way == way_t'(command.way) &&
-            pass.maint_op == command.op && pass.txn == '0 && pass.isolated == expect_isolated &&
-            pass.discard == expect_discard,
+        )-1:0] == set_t'(command.set) && pass.way == way_t'(command.way) && pass.maint_op ==
+            command.op && pass.txn == '0 && pass.isolated == expect_isolated && pass.discard ==
+            expect_discard && pass.first == expect_first && pass.part == expect_part,
         $sformatf(
-        "map pass %p for command %p, isolated %b discard %b expected",
+        "map pass %p for command %p, isolated %b discard %b first %b part %0d expected",
         pass,
         command,
         expect_isolated,
-        expect_discard
+        expect_discard,
+        expect_first,
+        expect_part
         ));
     passes++;
     @(negedge clk);
@@ -299,6 +306,7 @@ module tb_maint;
     fatal = $urandom_range(7, 0) == 0;
     map = way_mask_t'($urandom);
     map_fatal = $urandom_range(7, 0) == 0;
+    expect_first = 1'b1;
 
     // Offer the command until it is taken
     @(negedge clk);
@@ -393,6 +401,7 @@ module tb_maint;
     finished = 1'b0;
     rounds = 0;
     expect_discard = 1'b0;
+    expect_first = 1'b1;
     while (!finished && rounds < 8) begin
       tag_entry_t  entry;
       int unsigned kind;
@@ -407,7 +416,11 @@ module tb_maint;
           serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b0, 1'b1);
           finished = 1'b1;
         end
-        1: serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b1, 1'b0);
+        1: begin
+          serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b1, 1'b0);
+          expect_first = 1'b0;
+          repassed++;
+        end
         2: serve_retry(command);
         5: begin
           bit flush;
@@ -419,12 +432,15 @@ module tb_maint;
           holder_part = part_t'($urandom);
           rebuilt++;
           serve_pass(command, entry, 1'b1, '0, 1'b0, 1'b0, 1'b0);
+          expect_first = 1'b0;
           admit_and_retire(command, holder_addr, holder_part, flush);
           finished = flush;
+          repassed += !flush;
         end
         6: begin
           entry.valid = 1'b0;
           serve_pass(command, entry, 1'b1, '0, 1'b0, 1'b0, 1'b0);
+          expect_first   = 1'b0;
           expect_discard = 1'b1;
           discarded++;
         end
@@ -448,8 +464,10 @@ module tb_maint;
             behind_holder++;
           end
           serve_pass(command, entry, 1'b0, '0, 1'b0, held, 1'b0);
+          expect_first = 1'b0;
           admit_and_retire(command, line, part, flush);
           finished = flush;
+          repassed += !flush;
         end
       endcase
     end
@@ -460,6 +478,7 @@ module tb_maint;
       check(!busy, "internal deletion left the sequencer busy");
     end
     expect_discard = 1'b0;
+    expect_first   = 1'b1;
   endtask
 
   // A deletion from the suspect table, held there until taken
@@ -607,26 +626,9 @@ module tb_maint;
     auto_drop = 1'b0;
   endtask
 
-  // An eviction offer is taken while idle and ends with the tracker, without an answer
-  task automatic run_eviction();
-    kls_pkg::maint_cmd_t command;
-    tag_entry_t entry;
-    int unsigned lowest;
+  // Wait for the eviction's admission and check its line, way and partition
+  task automatic expect_evict_admission(way_t way, line_addr_t line, part_t part);
     int unsigned waited;
-    way_mask_t ways;
-    ways   = way_mask_t'($urandom_range((1 << Ways) - 1, 1));
-    lowest = 0;
-    while (!ways[lowest]) lowest++;
-    command = '{op: kls_pkg::MaintReadTag, set: 10'($urandom), way: 4'(lowest)};
-    @(negedge clk);
-    evict_valid = 1'b1;
-    evict_set   = set_t'(command.set);
-    evict_ways  = ways;
-    @(negedge clk);
-    evict_valid = 1'b0;
-    entry = random_entry();
-    entry.valid = 1'b1;
-    serve_pass(command, entry, 1'b0, '0, 1'b0, 1'b0, 1'b0);
     waited = 0;
     #1;
     while (!admit_valid && waited < 20) begin
@@ -635,18 +637,90 @@ module tb_maint;
       waited++;
     end
     check(
-        admit_valid && admit_evict && admit_way == way_t'(lowest) &&
-          admit_addr == {entry.tag, set_t'(command.set)},
-        "eviction not handed to the tracker with its lowest way");
+        admit_valid && admit_evict && admit_way == way && admit_addr == line && admit_part == part,
+        $sformatf(
+        "eviction admission %b of line %h way %0d part %0d, expected line %h way %0d part %0d",
+        admit_valid,
+        admit_addr,
+        admit_way,
+        admit_part,
+        line,
+        way,
+        part
+        ));
+    if (!admit_valid) return;
     admit_ready = 1'b1;
     @(negedge clk);
     admit_ready = 1'b0;
-    flushed = 1'b1;
-    @(negedge clk);
-    flushed = 1'b0;
+  endtask
+
+  // Retire the eviction's tracker, flushed or after its line left the way
+  task automatic retire_eviction(bit flush);
+    repeat ($urandom_range(4, 1)) @(negedge clk);
+    check(!done_valid, "eviction answered");
+    if (flush) begin
+      flushed = 1'b1;
+      @(negedge clk);
+      flushed = 1'b0;
+    end
     retired = 1'b1;
     @(negedge clk);
     retired = 1'b0;
+  endtask
+
+  // An eviction offer is taken while idle and ends with the tracker, without an answer
+  // A way held at the tag read still goes to the tracker, which waits there behind the holder. A
+  // tracker that retires without a flush makes the sequencer read the set again for the line's
+  // partition and evict the lowest way that this read offers, if any.
+  task automatic run_eviction();
+    kls_pkg::maint_cmd_t command;
+    tag_entry_t entry;
+    int unsigned lowest;
+    way_mask_t ways;
+    bit held;
+    bit left;
+    ways   = way_mask_t'($urandom_range((1 << Ways) - 1, 1));
+    lowest = 0;
+    while (!ways[lowest]) lowest++;
+    command = '{op: kls_pkg::MaintReadTag, set: 10'($urandom), way: 4'(lowest)};
+    held = $urandom_range(1, 0) == 1;
+    left = $urandom_range(1, 0) == 1;
+    expect_first = 1'b1;
+    expect_part = '0;
+    @(negedge clk);
+    evict_valid = 1'b1;
+    evict_set   = set_t'(command.set);
+    evict_ways  = ways;
+    @(negedge clk);
+    evict_valid = 1'b0;
+    entry = random_entry();
+    entry.valid = 1'b1;
+    serve_pass(command, entry, 1'b0, '0, 1'b0, held, 1'b0);
+    evictions_held += held;
+    expect_evict_admission(way_t'(lowest), {entry.tag, set_t'(command.set)}, entry.part);
+    retire_eviction(!left);
+
+    // Read the set again when the line left the way
+    if (left) begin
+      way_mask_t  stale;
+      tag_entry_t next;
+      stale = $urandom_range(2, 0) != 0 ? way_mask_t'($urandom) : '0;
+      evictions_rescanned++;
+      expect_part = entry.part;
+      evict_ways  = stale;
+      serve_pass(command, random_entry(), 1'b0, '0, 1'b0, 1'b0, 1'b0);
+      expect_part = '0;
+      if (stale != '0) begin
+        lowest = 0;
+        while (!stale[lowest]) lowest++;
+        command.way = 4'(lowest);
+        next = random_entry();
+        next.valid = 1'b1;
+        serve_pass(command, next, 1'b0, '0, 1'b0, 1'b0, 1'b0);
+        expect_evict_admission(way_t'(lowest), {next.tag, set_t'(command.set)}, next.part);
+        retire_eviction(1'b1);
+      end
+    end
     repeat (3) @(negedge clk);
     check(!busy && !done_valid, "eviction left the sequencer busy or answered it");
   endtask
@@ -710,7 +784,7 @@ module tb_maint;
     @(negedge clk);
     for (int command = 0; command < Commands; command++) begin
       run_command();
-      if (command % 25 == 0) begin
+      if (command % 5 == 0) begin
         run_eviction();
       end
       if (command % 4 == 0) begin
@@ -731,6 +805,15 @@ module tb_maint;
     $display("tb_maint: %0d isolated entries' deletions, %0d rebuilt from a holder, %0d discarded",
              isolated_runs, rebuilt, discarded);
     $display("tb_maint: %0d passes retried after an isolation", retried);
+    $display("tb_maint: %0d deletions passed again after their first pass", repassed);
+    $display("tb_maint: %0d evictions of a held way, %0d read again after the line left",
+             evictions_held, evictions_rescanned);
+    check(repassed > 20, $sformatf("too few deletions passed again (%0d)", repassed));
+    check(evictions_held > 10 && evictions_rescanned > 10, $sformatf(
+          "too few evictions of held ways (%0d) or read again (%0d)",
+          evictions_held,
+          evictions_rescanned
+          ));
     check(behind_holder > 10, "too few deletions behind a holder");
     check(isolated_runs > 50 && rebuilt > 10 && discarded > 10 && retried > 50, $sformatf(
           "too few isolated deletions (%0d), rebuilds (%0d), discards (%0d) or retries (%0d)",

@@ -138,8 +138,8 @@ module tb_maint_queue;
   bit              command_passes      [$];
   bit              hold_command = 1'b0;
 
-  // A map pass carries the set, the way, the command and the isolated flag, and every other
-  // field is zero.
+  // A map pass carries the set, the way, the command, the isolated flag and the mark of a first
+  // pass, and every other field is zero. Each request here ends at its first pass.
   function automatic issue_t map_pass(issue_t seen);
     issue_t expected;
     expected = '0;
@@ -150,6 +150,7 @@ module tb_maint_queue;
     expected.way = seen.way;
     expected.maint_op = kls_pkg::MaintDelete;
     expected.isolated = seen.isolated;
+    expected.first = 1'b1;
     return expected;
   endfunction
 
