@@ -318,12 +318,12 @@ Every command starts with a map pass (``PassMaint``), which enters S0 ahead of t
 
 A deletion then goes on as follows.
 
-#. An invalid entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. So is an uncorrectable one, which the map pass isolates as any pass does before it is offered again. An invalid or uncorrectable entry whose way is already deleted, in a good map row, is left as it is, unless the pass deletes an isolated entry. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``.
+#. An invalid entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. So is an uncorrectable one, which the map pass isolates as any pass does before it is offered again. At the command's first map pass (marked ``first``), an invalid or uncorrectable entry whose way is already deleted, in a good map row, is left as it is, unless the pass deletes an isolated entry. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``. A later map pass of the command finds the bit that its first pass set, so it deletes an invalid entry with EvDeleted as above.
 #. A valid line is handed to the maintenance tracker as a ``ReqDelete`` of its address. It links behind the trackers of the same line, so it waits until every earlier request to the line has retired, and later requests wait behind it.
 #. A way that a tracker holds, such as a fill in progress, is handed over in the same way, with the line of the holder (the line that the way will hold) and its partition. ``kls_maint`` finds the holder through a compare of every tracker's set and held way, which it reads in the cycle of the S4 result. The deletion thus links behind the holder, the fill completes before its line is flushed, and a request to that line admitted after the deletion waits for it and then misses. When the holder has retired by S4, the deletion starts again with a map pass.
 #. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup sleeps until that tracker retires, as a lookup whose line is another miss's victim does, so it takes no pipeline slot while it waits. The holder is the tracker whose set and held way match the maintenance command's in the cycle of S3, or the pass in S4. A holder that retired between S1 and S3 leaves no tracker to wait for, and the lookup is then retried once.
 #. Its fill pass writes the entry invalid, releases the line's occupancy and pool entry and reports EvDeleted. The tracker retires once its writeback entry is committed, and the command is answered with ``DONE``.
-#. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is.
+#. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is. An entry that the line left invalid is then deleted by that pass, which reports EvDeleted.
 
 A background eviction follows the same path without the map write. A lookup of a partition at its maximum that finds no allowed victim, but own valid lines outside its way mask that no tracker holds, is served with ``no_alloc`` and offers those ways at S4. ``kls_maint`` takes the lowest-numbered one only when it is idle, reads the entry with a map pass and hands a valid line that no tracker holds to the maintenance tracker, marked as an eviction in a field of its own (``background_evict``) of the pass record. Its fill pass then reports an EvCommit with ``line_valid`` clear that names the evicted line, instead of EvDeleted. An offer that finds the sequencer busy is dropped, and a later miss offers the way again.
 

@@ -113,6 +113,7 @@ module kls_maint #(
   trk_t                       keep_trk_q;
   logic                       flushed_q;
   logic                       evict_q;
+  logic                       first_q;
   way_t                       evict_way;
   line_addr_t                 line_q;
   part_t                      part_q;
@@ -157,6 +158,7 @@ module kls_maint #(
     pass.maint_op = cmd_q.op;
     pass.isolated = isolated_q;
     pass.discard = discard_q;
+    pass.first = first_q;
     pass_o = issue_port_t'(pass);
   end
 
@@ -216,6 +218,7 @@ module kls_maint #(
       keep_trk_q <= '0;
       flushed_q  <= 1'b0;
       evict_q    <= 1'b0;
+      first_q    <= 1'b1;
       line_q     <= '0;
       part_q     <= '0;
       rsp_q      <= '0;
@@ -223,6 +226,7 @@ module kls_maint #(
       case (state_q)
         MaintIdle: begin
           evict_q    <= 1'b0;
+          first_q    <= 1'b1;
           suspect_q  <= 1'b0;
           isolated_q <= 1'b0;
           discard_q  <= 1'b0;
@@ -286,7 +290,9 @@ module kls_maint #(
               // later requests to that line wait for the deletion. A holder that retired in the
               // meantime leaves the way to another map pass. An uncorrectable entry is rebuilt
               // from the record of its retired holder, or discarded by one more pass without one.
+              // Every later pass finds the map bit that this one set, so it is not a first pass.
               default: begin
+                first_q <= 1'b0;
                 if (result_deleted_i) begin
                   rsp_q   <= rsp_echo;
                   state_q <= MaintRespond;
@@ -383,6 +389,10 @@ module kls_maint #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q |-> isolated_q)
   else $error("kls_maint: discard pass outside an isolated entry's deletion");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q != MaintIdle && !first_q |-> cmd_q.op == kls_pkg::MaintDelete)
+  else $error("kls_maint: later map pass of a command that is not a deletion");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {cmd_valid_i, suspect_valid_i, pending_valid_i}

@@ -686,14 +686,15 @@ module kls_tag_decide #(
     s4_d.evict_ways = stale;
 
     // Set or clear the map bit, rewriting a row that cannot be corrected
-    // A deletion of an entry that is already deleted writes nothing and reports nothing.
+    // A deletion whose first pass finds the entry already deleted writes nothing and reports
+    // nothing. Its later passes find the bit that the first one set, and delete as usual.
     s4_d.maint = maint;
     s4_d.maint_held = held[s3_q.op.way];
     // The deletion of an isolated entry reports an entry left invalid, and leaves an uncorrectable
     // one to its holder's record unless it is told to discard it.
-    s4_d.maint_deleted = maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] &&
-        !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal && !s3_q.op.isolated &&
-        !s3_q.op.discard && !isolate_retry;
+    s4_d.maint_deleted = maint && maint_op == kls_pkg::MaintDelete && s3_q.op.first &&
+        !held[s3_q.op.way] && !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal &&
+        !s3_q.op.isolated && !s3_q.op.discard && !isolate_retry;
     if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
         !s4_d.maint_deleted && !isolate_retry) begin
       if (maint_op == kls_pkg::MaintDelete) begin
