@@ -40,6 +40,7 @@ module kls_maint #(
     output logic [WayWidth-1:0] suspect_way_o,
 
     // Background eviction of own lines outside the mask, dropped while busy
+    // The ways also come with the result of each map pass, for the partition that the pass names.
     input logic                evict_valid_i,
     input logic [SetWidth-1:0] evict_set_i,
     input logic [Cfg.ways-1:0] evict_ways_i,
@@ -113,6 +114,7 @@ module kls_maint #(
   trk_t                       keep_trk_q;
   logic                       flushed_q;
   logic                       evict_q;
+  logic                       rescan_q;
   logic                       first_q;
   way_t                       evict_way;
   line_addr_t                 line_q;
@@ -159,6 +161,7 @@ module kls_maint #(
     pass.isolated = isolated_q;
     pass.discard = discard_q;
     pass.first = first_q;
+    pass.part = rescan_q ? part_q : '0;
     pass_o = issue_port_t'(pass);
   end
 
@@ -218,6 +221,7 @@ module kls_maint #(
       keep_trk_q <= '0;
       flushed_q  <= 1'b0;
       evict_q    <= 1'b0;
+      rescan_q   <= 1'b0;
       first_q    <= 1'b1;
       line_q     <= '0;
       part_q     <= '0;
@@ -226,6 +230,7 @@ module kls_maint #(
       case (state_q)
         MaintIdle: begin
           evict_q    <= 1'b0;
+          rescan_q   <= 1'b0;
           first_q    <= 1'b1;
           suspect_q  <= 1'b0;
           isolated_q <= 1'b0;
@@ -268,11 +273,16 @@ module kls_maint #(
             state_q <= MaintPass;
           end else if (result_valid_i) begin
             case (cmd_q.op)
-              // An eviction runs only on a valid line that no request uses, else a later miss asks again
+              // Evict a valid line behind the requests to it, else leave it to a later miss
+              // A read of the set after the line left picks the lowest way still offered.
               kls_pkg::MaintReadTag: begin
                 rsp_q   <= rsp_tag;
                 state_q <= MaintRespond;
-                if (evict_q && entry.valid && !result_fatal_i && !result_held_i) begin
+                if (rescan_q && evict_ways_i != '0) begin
+                  cmd_q.way <= 4'(evict_way);
+                  rescan_q  <= 1'b0;
+                  state_q   <= MaintPass;
+                end else if (evict_q && !rescan_q && entry.valid && !result_fatal_i) begin
                   line_q  <= {entry.tag, cmd_set};
                   part_q  <= entry.part;
                   state_q <= MaintAdmit;
@@ -328,13 +338,12 @@ module kls_maint #(
             flushed_q <= 1'b1;
           end
           if (retired_i) begin
-            if (evict_q) begin
-              state_q <= MaintIdle;
-            end else if (flushed_q || flushed_i) begin
+            if (flushed_q || flushed_i) begin
               rsp_q   <= rsp_echo;
-              state_q <= MaintRespond;
+              state_q <= evict_q ? MaintIdle : MaintRespond;
             end else begin
-              state_q <= MaintPass;
+              rescan_q <= evict_q;
+              state_q  <= MaintPass;
             end
           end
         end
@@ -389,6 +398,10 @@ module kls_maint #(
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) discard_q |-> isolated_q)
   else $error("kls_maint: discard pass outside an isolated entry's deletion");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rescan_q |-> evict_q && cmd_q.op == kls_pkg::MaintReadTag)
+  else $error("kls_maint: set read again outside a background eviction");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q != MaintIdle && !first_q |-> cmd_q.op == kls_pkg::MaintDelete)

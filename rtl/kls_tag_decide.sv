@@ -411,7 +411,9 @@ module kls_tag_decide #(
   assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
   assign io_memory = lookup && io_write && !hit && !allocate;
   assign io_fill = io_send && !data_from_buffer;
-  assign allocate = (lookup && alloc && victim_found) || delete_hit;
+  // Leave a line that is back in its partition's mask when no holder is left to wait for
+  assign allocate = (lookup && alloc && victim_found) ||
+      (delete_hit && (!s3_q.evict_in_mask || held[s3_q.op.way]));
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;

@@ -601,6 +601,8 @@ module kls_tag_pipe #(
     s3_d.same_set_ahead = s3_q.set == s2_q.set;
     s3_d.hits_ahead = s2_hits_ahead;
     s3_d.way_select = way_mask_t'(1) << s2_q.op.way;
+    s3_d.evict_in_mask = s2_q.op.background_evict &&
+        part_cfg_i[s2_q.alloc_part].way_mask[s2_q.op.way];
     s3_d.corrected = s2_corrected & ~s2_row_read.deleted & ~s2_corrected_ahead;
     s3_d.map_corrected = s2_map_corrected && !s2_row_read.map_fatal;
     s3_d.credit = credit_q[s2_q.op.tracker];

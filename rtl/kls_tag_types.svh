@@ -39,6 +39,7 @@
     logic same_set_ahead; \
     way_mask_t hits_ahead; \
     way_mask_t way_select; \
+    logic evict_in_mask; \
     way_mask_t corrected; \
     logic map_corrected; \
     logic credit; \
