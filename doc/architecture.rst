@@ -314,7 +314,7 @@ Maintenance tracker and line deletion
 
 The last tracker of each slice (47) is never given to the ingress. ``kls_maint`` uses it to delete lines and to evict lines in the background, one operation at a time. Every source holds its requests until ``kls_maint`` takes them, so none is dropped. It takes the deletions of isolated entries whose holder has retired first, then the suspect table's requests, then register commands from the queue in ``kls_delete``, then background evictions. A command runs only after the initialization sweep. A command whose way lies past the build's ways is answered with ``NOT_SERVED``.
 
-Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in a field of its own (``maint_op``) of the pass record. At S3 a delete sets the way's map bit and a restore clears it. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
+Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in a field of its own (``maint_op``) of the pass record. At S3 a delete sets the way's map bit and a restore clears it. A restore also writes an entry that holds no good line (invalid or uncorrectable) as invalid, with new check bits, in the S4 tag write, unless a tracker holds the way or, retired, keeps its record for a deletion. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
 
 A deletion then goes on as follows.
 

@@ -508,6 +508,7 @@ module kls_core #(
       .trk_cmp_victim_i  (cmp_victim),
       .trk_cmp_held_i    (cmp_held),
       .trk_holders_i     (holders),
+      .trk_kept_i        (holder_valid),
       .trk_cmp_part_o    (cmp_part),
       .trk_cmp_stash_i   (cmp_stash),
       .retire_valid_i    (retire_valid),

@@ -709,6 +709,16 @@ module kls_tag_decide #(
     s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
         !s4_d.maint_deleted && !isolate_retry;
 
+    // Restore an entry that holds no good line as invalid with new check bits
+    // A retired holder of an isolated entry still keeps its record for the deletion that rebuilds
+    // and flushes the line, so the entry is left to that deletion.
+    if (maint && maint_op == kls_pkg::MaintRestore && !isolate_retry && !held[s3_q.op.way] &&
+        !s3_q.maint_kept && (!entry.valid || row.fatal[s3_q.op.way])) begin
+      s4_d.row.tags[entry_way]  = '0;
+      s4_d.row.fatal[entry_way] = 1'b0;
+      s4_d.tag_we |= way_bit;
+    end
+
     // Delete an invalid entry at once, unless a fill already holds its way
     if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid &&
         !s4_d.maint_deleted && !isolate_retry &&

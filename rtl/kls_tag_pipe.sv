@@ -65,6 +65,7 @@ module kls_tag_pipe #(
     input  logic [                 Cfg.trackers-1:0] trk_cmp_victim_i,
     input  logic [                     Cfg.ways-1:0] trk_cmp_held_i,
     input  logic [                 Cfg.trackers-1:0] trk_holders_i,
+    input  logic                                     trk_kept_i,
     output logic [     kls_pkg::part_width(Cfg)-1:0] trk_cmp_part_o,
     input  logic [                     Cfg.ways-1:0] trk_cmp_stash_i,
     input  logic                                     retire_valid_i,
@@ -603,6 +604,7 @@ module kls_tag_pipe #(
     s3_d.way_select = way_mask_t'(1) << s2_q.op.way;
     s3_d.evict_in_mask = s2_q.op.background_evict &&
         part_cfg_i[s2_q.alloc_part].way_mask[s2_q.op.way];
+    s3_d.maint_kept = trk_kept_i;
     s3_d.corrected = s2_corrected & ~s2_row_read.deleted & ~s2_corrected_ahead;
     s3_d.map_corrected = s2_map_corrected && !s2_row_read.map_fatal;
     s3_d.credit = credit_q[s2_q.op.tracker];

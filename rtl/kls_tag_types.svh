@@ -40,6 +40,7 @@
     way_mask_t hits_ahead; \
     way_mask_t way_select; \
     logic evict_in_mask; \
+    logic maint_kept; \
     way_mask_t corrected; \
     logic map_corrected; \
     logic credit; \
