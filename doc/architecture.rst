@@ -314,18 +314,18 @@ Maintenance tracker and line deletion
 
 The last tracker of each slice (47) is never given to the ingress. ``kls_maint`` uses it to delete lines and to evict lines in the background, one operation at a time. Every source holds its requests until ``kls_maint`` takes them, so none is dropped. It takes the deletions of isolated entries whose holder has retired first, then the suspect table's requests, then register commands from the queue in ``kls_delete``, then background evictions. A command runs only after the initialization sweep. A command whose way lies past the build's ways is answered with ``NOT_SERVED``.
 
-Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in a field of its own (``maint_op``) of the pass record. At S3 a delete sets the way's map bit and a restore clears it. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
+Every command starts with a map pass (``PassMaint``), which enters S0 ahead of the trackers and behind the sweep and a scrub pass. It carries the set, the way and the command, the last in a field of its own (``maint_op``) of the pass record. At S3 a delete sets the way's map bit and a restore clears it. A restore also writes an entry that holds no good line (invalid or uncorrectable) as invalid, with new check bits, in the S4 tag write, unless a tracker holds the way or, retired, keeps its record for a deletion. When the row is uncorrectable, both write the whole row, with every way deleted except a restored way. The bypass passes the new row to the operations behind, so from the next S3 no allocation can choose the way. At S4 the pass shows ``kls_maint`` the corrected entry, the map row and whether a tracker holds the way. Reads and restores are answered from that view.
 
 A deletion then goes on as follows.
 
-#. An invalid entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. So is an uncorrectable one, which the map pass isolates as any pass does before it is offered again. An invalid or uncorrectable entry whose way is already deleted, in a good map row, is left as it is, unless the pass deletes an isolated entry. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``.
+#. An invalid entry that no tracker holds is deleted by the map pass itself: it zeroes the entry and reports EvDeleted. So is an uncorrectable one, which the map pass isolates as any pass does before it is offered again. At the command's first map pass (marked ``first``), an invalid or uncorrectable entry whose way is already deleted, in a good map row, is left as it is, unless the pass deletes an isolated entry. The pass writes neither the row nor the entry and reports nothing, and ``kls_maint`` answers ``DONE``. A later map pass of the command finds the bit that its first pass set, so it deletes an invalid entry with EvDeleted as above.
 #. A valid line is handed to the maintenance tracker as a ``ReqDelete`` of its address. It links behind the trackers of the same line, so it waits until every earlier request to the line has retired, and later requests wait behind it.
 #. A way that a tracker holds, such as a fill in progress, is handed over in the same way, with the line of the holder (the line that the way will hold) and its partition. ``kls_maint`` finds the holder through a compare of every tracker's set and held way, which it reads in the cycle of the S4 result. The deletion thus links behind the holder, the fill completes before its line is flushed, and a request to that line admitted after the deletion waits for it and then misses. When the holder has retired by S4, the deletion starts again with a map pass.
 #. Its lookup treats the line as a victim in its own way: SnpInvalidate to the private holders, a writeback entry of the eviction class (which can take the entry kept for deletions) for dirty or owned data, and no memory read. While another tracker holds the way, the lookup sleeps until that tracker retires, as a lookup whose line is another miss's victim does, so it takes no pipeline slot while it waits. The holder is the tracker whose set and held way match the maintenance command's in the cycle of S3, or the pass in S4. A holder that retired between S1 and S3 leaves no tracker to wait for, and the lookup is then retried once.
 #. Its fill pass writes the entry invalid, releases the line's occupancy and pool entry and reports EvDeleted. The tracker retires once its writeback entry is committed, and the command is answered with ``DONE``.
-#. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is.
+#. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is. An entry that the line left invalid is then deleted by that pass, which reports EvDeleted.
 
-A background eviction follows the same path without the map write. A lookup of a partition at its maximum that finds no allowed victim, but own valid lines outside its way mask that no tracker holds, is served with ``no_alloc`` and offers those ways at S4. ``kls_maint`` takes the lowest-numbered one only when it is idle, reads the entry with a map pass and hands a valid line that no tracker holds to the maintenance tracker, marked as an eviction in a field of its own (``background_evict``) of the pass record. Its fill pass then reports an EvCommit with ``line_valid`` clear that names the evicted line, instead of EvDeleted. An offer that finds the sequencer busy is dropped, and a later miss offers the way again.
+A background eviction follows the same path without the map write. A lookup of a partition at its maximum that finds no allowed victim, but own valid lines outside its way mask that no tracker holds, is served with ``no_alloc`` and offers those ways at S4. ``kls_maint`` takes the lowest-numbered one only when it is idle, reads the entry with a map pass and hands a valid line to the maintenance tracker, marked as an eviction in a field of its own (``background_evict``) of the pass record. The tracker links behind the requests to the line, and its lookup sleeps on a tracker that holds the way, as a deletion's does. Its fill pass then reports an EvCommit with ``line_valid`` clear that names the evicted line, instead of EvDeleted. When the line has left the way by the lookup, or the way is back in the partition's mask and no longer held, the tracker retires without a change. ``kls_maint`` then reads the set again with a map pass that names the line's partition, whose S4 result offers that partition's own lines outside its mask as a miss would, and evicts the lowest of them, if any. An offer that finds the sequencer busy is dropped, and a later miss offers the way again.
 
 Budgets
 -------

@@ -411,7 +411,9 @@ module kls_tag_decide #(
   assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
   assign io_memory = lookup && io_write && !hit && !allocate;
   assign io_fill = io_send && !data_from_buffer;
-  assign allocate = (lookup && alloc && victim_found) || delete_hit;
+  // Leave a line that is back in its partition's mask when no holder is left to wait for
+  assign allocate = (lookup && alloc && victim_found) ||
+      (delete_hit && (!s3_q.evict_in_mask || held[s3_q.op.way]));
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;
@@ -686,14 +688,15 @@ module kls_tag_decide #(
     s4_d.evict_ways = stale;
 
     // Set or clear the map bit, rewriting a row that cannot be corrected
-    // A deletion of an entry that is already deleted writes nothing and reports nothing.
+    // A deletion whose first pass finds the entry already deleted writes nothing and reports
+    // nothing. Its later passes find the bit that the first one set, and delete as usual.
     s4_d.maint = maint;
     s4_d.maint_held = held[s3_q.op.way];
     // The deletion of an isolated entry reports an entry left invalid, and leaves an uncorrectable
     // one to its holder's record unless it is told to discard it.
-    s4_d.maint_deleted = maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] &&
-        !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal && !s3_q.op.isolated &&
-        !s3_q.op.discard && !isolate_retry;
+    s4_d.maint_deleted = maint && maint_op == kls_pkg::MaintDelete && s3_q.op.first &&
+        !held[s3_q.op.way] && !entry.valid && row.deleted[s3_q.op.way] && !row.map_fatal &&
+        !s3_q.op.isolated && !s3_q.op.discard && !isolate_retry;
     if (maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
         !s4_d.maint_deleted && !isolate_retry) begin
       if (maint_op == kls_pkg::MaintDelete) begin
@@ -705,6 +708,16 @@ module kls_tag_decide #(
     end
     s4_d.map_we |= maint && maint_op inside {kls_pkg::MaintDelete, kls_pkg::MaintRestore} &&
         !s4_d.maint_deleted && !isolate_retry;
+
+    // Restore an entry that holds no good line as invalid with new check bits
+    // A retired holder of an isolated entry still keeps its record for the deletion that rebuilds
+    // and flushes the line, so the entry is left to that deletion.
+    if (maint && maint_op == kls_pkg::MaintRestore && !isolate_retry && !held[s3_q.op.way] &&
+        !s3_q.maint_kept && (!entry.valid || row.fatal[s3_q.op.way])) begin
+      s4_d.row.tags[entry_way]  = '0;
+      s4_d.row.fatal[entry_way] = 1'b0;
+      s4_d.tag_we |= way_bit;
+    end
 
     // Delete an invalid entry at once, unless a fill already holds its way
     if (maint && maint_op == kls_pkg::MaintDelete && !held[s3_q.op.way] && !entry.valid &&
