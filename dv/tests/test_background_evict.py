@@ -1,0 +1,161 @@
+"""Background eviction beside a read of its line"""
+
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+from env import WAYS, Ack, CoreOp, EventKind, line_in  # noqa: E402
+from kls_model.maintenance import background_victim  # noqa: E402
+from test_deletion import check_counters, events, model, place_of  # noqa: E402
+from test_review3 import place_lines, settle, start  # noqa: E402
+
+RS = CoreOp.READ_SHARED
+PARTS = [0, 1, 0, 0, 1, 1, 1, 1]
+MAX_LINES = 3
+OFFSETS = range(-3, 4)
+
+# The eviction needs one pass to look its line up and one to invalidate it, each shorter than
+# the 14 cycles from acceptance to data of a read hit, and one SnpInvalidate round trip
+# through the ring (at most 10 cycles each way here), so 48 cycles of work. Three times that,
+# rounded up, leaves room for its admission and for the other requests' pipeline slots.
+EVICTION_BOUND = 150
+
+# Cycles watched after the bound for a second eviction
+AFTERMATH = 200
+
+
+async def read_beside_miss(dut, seed, name, offset, io):
+    """A miss at the maximum starts a background eviction while another partition reads the victim's line.
+
+    ``PART_LINES.MAX`` of partition 0 is 3. Core 0 reads three lines of set X and drops them,
+    and the way mask of partition 0 then leaves out their ways. Core 0 sends a ReadShared of
+    a fourth line of X in cycle t, which must be answered no_alloc with an EvNoAlloc, and in
+    cycle t + ``offset`` partition 1 reads the line in the lowest of the three ways, by core 1
+    with ReadShared or with an IoRead. Exactly one eviction of the three lines must follow
+    within EVICTION_BOUND cycles of the later of that EvNoAlloc and the other read's
+    retirement: of the read's line after the read, of the read's line before the read takes
+    effect (the read then misses), or of the next way with a line of partition 0 outside the
+    mask. Two more misses of partition 0 then allocate inside its mask, and its occupancy
+    never passes its maximum.
+    """
+    async def configure(env):
+        await env.regs.set_partition(0, max_lines=MAX_LINES)
+
+    env = await start(dut, seed, name, core_part=PARTS, configure=configure, io=io)
+    set_index = 760
+    own = [line_in(0, set_index, number) for number in range(MAX_LINES)]
+    fourth, fifth, sixth = (line_in(0, set_index, number) for number in range(MAX_LINES, MAX_LINES + 3))
+    env.prefill(own + [fourth, fifth, sixth])
+
+    # Fill three ways for partition 0 and move its mask away from them
+    await place_lines(env, own, cores=[0])
+    ways = sorted(place_of(env, line)[2] for line in own)
+    mask = 0xFF & ~sum(1 << way for way in ways)
+    await env.regs.set_partition(0, way_mask=mask)
+    env.model.call("config_settled")
+    entries = dict(model(env).slices[0].entries)
+    lowest = background_victim(entries, set_index, 0, mask, WAYS)
+    following = background_victim(entries, set_index, 0, mask, WAYS, busy=(lowest,))
+    victim = next(line for line in own if place_of(env, line)[2] == lowest)
+    occupancy = await env.regs.counter(0, 0, "occupancy")
+    env.log.info("partition 0 holds ways %s of set %d (OCCUPANCY %d) and allocates in mask %#x; the lowest way "
+                 "outside it is %d, then %d", ways, set_index, occupancy, mask, lowest, following)
+    env.check(occupancy == MAX_LINES, f"OCCUPANCY of partition 0 reads {occupancy}, {MAX_LINES} expected")
+    env.raise_errors()
+
+    # Record when core 1's CompAck reaches the slice
+    comp_acks = []
+    port = env.ports[0]
+    ack_sample = port._on_ack
+
+    def on_ack(core, ident, kind, data, poison, on_sent):
+        if core == 1 and kind == Ack.COMP_ACK:
+            comp_acks.append(env.cycle)
+        ack_sample(core, ident, kind, data, poison, on_sent)
+
+    port._on_ack = on_ack
+
+    # Send the miss and the other read the given number of cycles apart
+    since = env.cycle
+    miss = env.request(0, RS, fourth, delay=1 + max(0, -offset))
+    if io:
+        other = env.io.read(victim, source=1, delay=1 + max(0, offset))
+        await env.io.wait(other, limit=2000)
+    else:
+        other = env.request(1, RS, victim, delay=1 + max(0, offset))
+        await env.wait(other, limit=2000)
+    await env.wait(miss, limit=2000)
+    await settle(env)
+    reader = "IoRead" if io else "ReadShared of core 1"
+    retired = other.finished if io else (comp_acks[0] if comp_acks else None)
+    env.check(retired is not None, f"no CompAck of core 1 reached the slice ({other})")
+    env.raise_errors()
+
+    # Wait for the bound and a while after it
+    no_alloc = [event for event in events(env, 0, EventKind.NO_ALLOC, since) if event.line_addr == fourth]
+    start_cycle = max([retired] + [event.cycle for event in no_alloc])
+    deadline = start_cycle + EVICTION_BOUND
+    if env.cycle < deadline + AFTERMATH:
+        await env.cycles(deadline + AFTERMATH - env.cycle)
+    evictions = sorted((event for line in own for event in env.commit_log.get(line, [])
+                        if event.cycle >= since and not event.line_valid and event.set == set_index),
+                       key=lambda event: event.cycle)
+    env.log.info("miss accepted at %d, no_alloc %s, EvNoAlloc at %s; %s accepted at %d (%+d cycles), answered at "
+                 "%s, retired at %d; evictions (cycle, way, tracker) %s; bound ends at cycle %d", miss.accepted,
+                 miss.no_alloc, [event.cycle for event in no_alloc], reader, other.accepted,
+                 other.accepted - miss.accepted, other.answered if io else other.answered_at_port, retired,
+                 [(event.cycle, event.way, event.tracker) for event in evictions], deadline)
+
+    # Compare with the allocation rules
+    env.check(miss.no_alloc, "the miss at the maximum was not answered no_alloc")
+    env.check(len(no_alloc) == 1, f"{len(no_alloc)} EvNoAlloc for the miss at the maximum, 1 expected")
+    env.check(len(evictions) == 1, f"{len(evictions)} evictions of partition 0's lines outside its mask by cycle "
+                                   f"{env.cycle}, 1 expected within {EVICTION_BOUND} cycles of cycle {start_cycle}")
+    if evictions:
+        eviction = evictions[0]
+        answered = other.answered if io else other.answered_at_port
+        env.check(eviction.cycle <= deadline, f"the eviction came at cycle {eviction.cycle}, "
+                                              f"{eviction.cycle - start_cycle} cycles after cycle {start_cycle}")
+        env.check(eviction.way == following
+                  or (eviction.way == lowest and (eviction.cycle > retired or eviction.cycle < answered)),
+                  f"way {eviction.way} evicted at cycle {eviction.cycle}; way {lowest} after the other read "
+                  f"retired at cycle {retired} or before it was answered at cycle {answered}, or way {following}, "
+                  "expected")
+    env.raise_errors()
+
+    # Miss twice more inside the mask and watch the occupancy
+    for line in (fifth, sixth):
+        txn = await env.run(0, RS, line)
+        await settle(env)
+        counted = await env.regs.counter(0, 0, "occupancy")
+        place = place_of(env, line)
+        env.log.info("miss of line %#x: no_alloc %s, placed at %s, OCCUPANCY %d", line, txn.no_alloc, place, counted)
+        env.check(not txn.no_alloc and place is not None and (mask >> place[2]) & 1,
+                  f"miss after the eviction: no_alloc {txn.no_alloc}, placed at {place}, inside mask {mask:#x} "
+                  "expected")
+        env.check(counted <= MAX_LINES, f"OCCUPANCY of partition 0 reads {counted}, above its maximum {MAX_LINES}")
+    await check_counters(env, "after the misses")
+    await env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=OFFSETS)
+async def core_read_beside_miss(dut, offset):
+    """Core 1 reads the lowest way's line with ReadShared, offset cycles after the miss.
+
+    The request channel of a slice takes one request per cycle, so at offset 0 the read
+    transfers in the cycle after the miss.
+    """
+    await read_beside_miss(dut, 821 + offset, f"evict_core_read_{offset}", offset, io=False)
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=OFFSETS)
+async def io_read_beside_miss(dut, offset):
+    """Partition 1 reads the lowest way's line with an IoRead, offset cycles after the miss."""
+    await read_beside_miss(dut, 841 + offset, f"evict_io_read_{offset}", offset, io=True)
