@@ -9,9 +9,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from env import Ack, CoreOp, EventKind, SnpOp, line_in  # noqa: E402
+from env import WAYS, Ack, CoreOp, EventKind, SnpOp, line_in  # noqa: E402
 from kls_model.maintenance import OP_DELETE, RSP_DONE  # noqa: E402
-from test_deletion import check_deleted_way_unused, events, place_of, read_map  # noqa: E402
+from test_deletion import check_deleted_way_unused, delete, events, place_of, read_map  # noqa: E402
 from test_review3 import place_lines, settle, start  # noqa: E402
 
 RU = CoreOp.READ_UNIQUE
@@ -24,7 +24,7 @@ HOLD = 1000
 
 
 async def deletion_behind_io_write(dut, seed, name, source, target, configure=None, outcome="memory",
-                                   dropped=True, repeat=False):
+                                   dropped=True, repeat=False, deleted_before=False):
     """Delete the way of a line that a ReadUnique and then an IoWrite of the line hold.
 
     Core 2 of partition 0 reads line L, which sits in way w of set S, with ReadUnique and
@@ -33,16 +33,24 @@ async def deletion_behind_io_write(dut, seed, name, source, target, configure=No
     deletion of (S, w) is written once the IoWrite has its pull. With ``repeat`` a second
     deletion of (S, w) follows, which finds the entry deleted when it runs. When the
     CompAck arrives, the IoWrite takes effect with ``outcome`` and then the deletion runs.
+    With ``deleted_before`` the command deletes instead the last way of S, which was
+    deleted before L was placed, and must answer DONE with no EvDeleted.
     """
     env = await start(dut, seed, name, core_part=SPLIT, configure=configure, io=True)
     set_index = 740
     line = line_in(0, set_index, 0)
     env.prefill([line])
 
+    # Delete the last way beforehand when asked
+    if deleted_before:
+        await delete(env, 0, set_index, WAYS - 1)
+        await settle(env)
+
     # Place the line and note its way
     await place_lines(env, [line], cores=[0])
     slice_index, _, way = place_of(env, line)
     env.log.info("line %#x in slice %d set %d way %d", line, slice_index, set_index, way)
+    deleted_way = WAYS - 1 if deleted_before else way
 
     # Record when the holder's CompAck reaches the slice
     comp_acks = []
@@ -71,12 +79,12 @@ async def deletion_behind_io_write(dut, seed, name, source, target, configure=No
                  write.pulled, write.tracker)
 
     # Delete the way while both wait
-    await env.regs.send_maintenance(slice_index, OP_DELETE, set_index, way)
+    await env.regs.send_maintenance(slice_index, OP_DELETE, set_index, deleted_way)
     sent = env.cycle
     if repeat:
-        await env.regs.send_maintenance(slice_index, OP_DELETE, set_index, way)
+        await env.regs.send_maintenance(slice_index, OP_DELETE, set_index, deleted_way)
     env.log.info("deletion of set %d way %d written at cycle %d%s; the CompAck reaches the slice at cycle %d",
-                 set_index, way, sent, ", and again" if repeat else "", released)
+                 set_index, deleted_way, sent, ", and again" if repeat else "", released)
     env.check(env.cycle < released - 100, f"the deletion was written at cycle {env.cycle}, too close to the "
                                           f"release of the CompAck at cycle {released}")
     await env.cycles(50)
@@ -109,22 +117,24 @@ async def deletion_behind_io_write(dut, seed, name, source, target, configure=No
     env.check(not dropped or (len(drops) == 1 and drops[0].way == way),
               f"EvCommit of the IoWrite invalidating the line: {[(event.cycle, event.way) for event in drops]}, "
               f"one in way {way} expected")
-    env.check(len(deleted) == 1 and (deleted[0].set, deleted[0].way) == (set_index, way),
+    wanted = [] if deleted_before else [(set_index, way)]
+    env.check([(event.set, event.way) for event in deleted] == wanted,
               f"{len(deleted)} EvDeleted since the deletion was written "
-              f"({[(event.set, event.way) for event in deleted]}), one for set {set_index} way {way} expected")
+              f"({[(event.set, event.way) for event in deleted]}), {wanted} expected")
     env.check(not deleted or deleted[0].cycle < answered,
               "the EvDeleted came after the deletion answered DONE")
     env.check(not deleted or not comp_acks or deleted[0].cycle > comp_acks[0],
               "the entry was deleted before the holder's CompAck reached the slice")
     env.check(not (deleted and drops) or deleted[0].cycle > drops[0].cycle,
               "the entry was deleted before the IoWrite admitted ahead of the deletion took effect")
-    env.check((row >> way) & 1, f"map row {row & 0xFFFF:#x} does not show way {way} deleted")
+    expected_row = (1 << deleted_way) if deleted_before else (1 << way)
+    env.check(row & 0xFFFF == expected_row, f"map row reads {row & 0xFFFF:#x}, {expected_row:#x} expected")
     env.check(not env.cores[HOLDER].holds(line), "core 2 still holds the line")
     env.check(place_of(env, line) is None, f"the line is still at {place_of(env, line)}")
     await env.until(lambda: env.memory_line(line) == write.data, 1000, "the IoWrite's data reaching memory")
 
     # Check that the deleted way stays unused
-    await check_deleted_way_unused(env, slice_index, set_index, [way], count=8)
+    await check_deleted_way_unused(env, slice_index, set_index, [deleted_way], count=8)
     await env.finish()
 
 
@@ -163,3 +173,9 @@ async def io_write_in_place_keeps_line(dut):
 async def second_deletion_behind_io_write(dut):
     """A second deletion of the waiting entry finds it deleted: two DONE answers and one EvDeleted."""
     await deletion_behind_io_write(dut, 805, "delete_wait_twice", source=1, target=0, repeat=True)
+
+
+@cocotb.test()
+async def deletion_of_deleted_entry_beside_io_write(dut):
+    """A deletion of a way deleted before the line was placed answers DONE with no EvDeleted."""
+    await deletion_behind_io_write(dut, 806, "delete_wait_deleted_before", source=1, target=0, deleted_before=True)
