@@ -486,6 +486,8 @@ module tb;
   int                          write_latency_min;
   int                          write_latency_max;
   logic                        hold_b;
+  logic                        hold_r;
+  logic                        r_interleave;
 
   // Memory model state
   read_job_t                   read_jobs             [           $];
@@ -927,11 +929,18 @@ module tb;
     axi_r        = '0;
     r_job_index  = -1;
     probe        = 0;
+    // Pick the ready burst with the fewest beats sent when interleaving, so bursts alternate
     foreach (read_jobs[index]) begin
-      if (read_jobs[index].ready <= cycle) begin
-        probe++;
-        if (random_below(32'(probe)) == 0) begin
-          r_job_index = index;
+      if (!hold_r && read_jobs[index].ready <= cycle) begin
+        if (r_interleave) begin
+          if (r_job_index < 0 || read_jobs[index].beat < read_jobs[r_job_index].beat) begin
+            r_job_index = index;
+          end
+        end else begin
+          probe++;
+          if (random_below(32'(probe)) == 0) begin
+            r_job_index = index;
+          end
         end
       end
     end
@@ -1402,12 +1411,18 @@ module tb;
   endtask
 
   // Run the cycle engine from its own process, so the scenario only waits on it
+  // A paused engine drives nothing and checks nothing, so the scenario can reset the port.
   event cycle_done;
+  logic engine_paused;
 
   initial begin
     @(posedge rst_n);
     forever begin
-      step();
+      if (engine_paused) begin
+        @(negedge clk);
+      end else begin
+        step();
+      end
       ->cycle_done;
     end
   end
@@ -1434,6 +1449,59 @@ module tb;
              checks, failed_checks);
   endtask
 
+  // Wait until the held memory has every read burst and B response due
+  task automatic wait_memory_due(string phase, int reads, int writes, int limit);
+    int waited;
+    int due;
+    waited = 0;
+    forever begin
+      due = 0;
+      foreach (read_jobs[index]) begin
+        if (read_jobs[index].ready <= cycle) begin
+          due++;
+        end
+      end
+      foreach (write_rsps[index]) begin
+        if (write_rsps[index].due <= cycle) begin
+          due++;
+        end
+      end
+      if (due == reads + writes && read_jobs.size() == reads && write_rsps.size() == writes) begin
+        return;
+      end
+      if (waited > limit) begin
+        fail($sformatf(
+             "%s: %0d of %0d responses due after %0d cycles", phase, due, reads + writes, limit));
+        return;
+      end
+      @(cycle_done);
+      waited++;
+    end
+  endtask
+
+  // Offer an R beat with an error and a B response with an error on ID 0
+  function automatic void offer_error_responses();
+    axi_r_valid = 1'b1;
+    axi_r       = '0;
+    axi_r.resp  = 2'b10;
+    axi_r.last  = 1'b1;
+    axi_b_valid = 1'b1;
+    axi_b       = '0;
+    axi_b.resp  = 2'b10;
+  endfunction
+
+  // Check that no beat, read, B or error report came out of the port
+  function automatic void check_nothing_taken(string phase);
+    check(!rbeat_valid && !mem_rd_done_valid && !pw_done_valid && !error_valid, $sformatf(
+          "%s: read beat %b, read done %b, pending-write done %b, error %b",
+          phase,
+          rbeat_valid,
+          mem_rd_done_valid,
+          pw_done_valid,
+          error_valid
+          ));
+  endfunction
+
   function automatic void set_memory(int unsigned ar_percent, int unsigned aw_percent,
                                      int unsigned w_percent, int read_min, int read_max,
                                      int write_min, int write_max);
@@ -1449,6 +1517,7 @@ module tb;
   initial begin
     int unsigned seed;
     int unsigned baseline;
+    int unsigned errors_before[4];
     int unsigned count;
     line_addr_t  line;
     plan_t       plan;
@@ -1525,10 +1594,19 @@ module tb;
     axi_w_ready = 1'b0;
     axi_r_valid = 1'b0;
     axi_r = '0;
-    axi_b_valid = 1'b0;
-    axi_b = '0;
+    hold_r = 1'b0;
+    r_interleave = 1'b0;
+    engine_paused = 1'b0;
+
+    // Keep RREADY and BREADY low in power-up reset, with R and B offered past its release
+    $display("tb_kls_mem_port: power-up reset");
+    offer_error_responses();
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (3) begin
+      @(negedge clk);
+      check(!axi_r_ready && !axi_b_ready, "RREADY or BREADY high in power-up reset");
+      check_nothing_taken("power-up reset");
+    end
     rst_n = 1'b1;
 
     // Reads with interleaved beats and random latency
@@ -1655,6 +1733,79 @@ module tb;
     end
     drain("write errors", 4000);
     check(write_errors_injected - baseline == 10, "write errors were not all injected");
+
+    // Report two failed bursts that end in consecutive cycles, the first beside an error B
+    $display("tb_kls_mem_port: read errors beside a write error");
+    set_memory(100, 100, 100, 4, 12, 2, 8);
+    hold_b = 1'b1;
+    hold_r = 1'b1;
+    r_interleave = 1'b1;
+    errors_before = '{
+        write_errors_injected,
+        read_errors_injected,
+        write_errors_reported,
+        read_errors_reported
+    };
+    line = random_addr();
+    bad_write[line] = 1'b1;
+    push_plan(new_plan(1'b1, line));
+    for (int index = 0; index < 2; index++) begin
+      line = random_addr();
+      bad_read[line] = 4'b0010;
+      read_requests.push_back(line);
+    end
+    wait_memory_due("read errors beside a write error", 2, 1, 400);
+    hold_r = 1'b0;
+    run(Beats * 2 - 2);
+    hold_b = 1'b0;
+    drain("read errors beside a write error", 2000);
+    r_interleave = 1'b0;
+    check(
+        write_errors_injected - errors_before[0] == 1 && read_errors_injected - errors_before[1] == 2 &&
+          write_errors_reported - errors_before[2] == 1 && read_errors_reported - errors_before[3] == 2,
+        $sformatf(
+        "%0d write and %0d read errors reported, 1 and 2 injected",
+        write_errors_reported - errors_before[2],
+        read_errors_reported - errors_before[3]
+        ));
+
+    // Report failed bursts that all end during a run of error B responses
+    $display("tb_kls_mem_port: read errors during a run of write errors");
+    hold_b = 1'b1;
+    hold_r = 1'b1;
+    r_interleave = 1'b1;
+    errors_before = '{
+        write_errors_injected,
+        read_errors_injected,
+        write_errors_reported,
+        read_errors_reported
+    };
+    for (int index = 0; index < 20; index++) begin
+      line = random_addr();
+      bad_write[line] = 1'b1;
+      push_plan(new_plan(1'b1, line));
+    end
+    for (int index = 0; index < 12; index++) begin
+      line = random_addr();
+      bad_read[line] = 4'b1000;
+      read_requests.push_back(line);
+    end
+    wait_memory_due("read errors during write errors", 12, 20, 2000);
+    hold_r = 1'b0;
+    run(30);
+    hold_b = 1'b0;
+    drain("read errors during write errors", 4000);
+    r_interleave = 1'b0;
+    check(
+        write_errors_injected - errors_before[0] == 20 &&
+          read_errors_injected - errors_before[1] == 12 &&
+          write_errors_reported - errors_before[2] == 20 &&
+          read_errors_reported - errors_before[3] == 12,
+        $sformatf(
+        "%0d write and %0d read errors reported, 20 and 12 injected",
+        write_errors_reported - errors_before[2],
+        read_errors_reported - errors_before[3]
+        ));
 
     // Two writes of one line: the second waits for the first B, compares see the newer entry
     $display("tb_kls_mem_port: one line written twice");
@@ -1821,6 +1972,32 @@ module tb;
         "too few compare or forwarding hits were checked");
     check(forwards_done == forwards_issued && forwards_issued > 200, $sformatf(
           "%0d of %0d forwarded reads done", forwards_done, forwards_issued));
+
+    // Reset from the running state, with R and B offered until the first cycle after it
+    $display("tb_kls_mem_port: reset while running");
+    engine_paused = 1'b1;
+    run(1);
+    clear_inputs();
+    axi_ar_ready = 1'b0;
+    axi_aw_ready = 1'b0;
+    axi_w_ready  = 1'b0;
+    offer_error_responses();
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check(!axi_r_ready && !axi_b_ready, "RREADY or BREADY high in reset");
+      check_nothing_taken("reset");
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    axi_r_valid = 1'b0;
+    axi_b_valid = 1'b0;
+    check_nothing_taken("first cycle after reset");
+    repeat (4) begin
+      @(negedge clk);
+      check(axi_r_ready && axi_b_ready, "RREADY or BREADY low after reset");
+      check_nothing_taken("after reset");
+    end
     $display("tb_kls_mem_port: %0d reads, %0d writes, %0d entries freed, %0d cycles", reads_done,
              writes_done, frees_total, cycle);
     $display(
