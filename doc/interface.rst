@@ -249,8 +249,8 @@ Memory port
 
 Each slice is an AXI4 master with 48-bit addresses and a 256-bit data bus.
 
-* Reads are four-beat INCR bursts of a whole line (ARLEN 3, ARSIZE 5, line-aligned address). ARID is the tracker that needs the line. RREADY is always high.
-* Writes are four-beat INCR bursts of a whole line. AWID is the index (0 to 47) of a pending-write table entry. WSTRB is all ones. WUSER (one bit) carries the poison bit of the beat. BREADY is always high.
+* Reads are four-beat INCR bursts of a whole line (ARLEN 3, ARSIZE 5, line-aligned address). ARID is the tracker that needs the line. RREADY is high whenever the slice is out of reset.
+* Writes are four-beat INCR bursts of a whole line. AWID is the index (0 to 47) of a pending-write table entry. WSTRB is all ones. WUSER (one bit) carries the poison bit of the beat. BREADY is high whenever the slice is out of reset.
 * At most one write of a line is in flight, and a read of a line is not issued while a write of that line waits for its B response. Beyond that, the order of reads and writes to different lines is free.
 * An R beat with an error response (RRESP not OKAY) poisons that beat of the line. A B response with an error is logged as ``ErrAxiWrite``.
 

@@ -211,6 +211,17 @@ module kls_mem_port #(
   assign head_blocked = |head_match;
   assign b_fire = axi_b_valid_i && axi_b_ready_o;
 
+  // Raise RREADY and BREADY from a flop that reset clears
+  logic rsp_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ready_q <= 1'b0;
+    end else begin
+      rsp_ready_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
@@ -397,7 +408,7 @@ module kls_mem_port #(
   pw_idx_t pw_done_idx_q;
   logic    b_error;
 
-  assign axi_b_ready_o = 1'b1;
+  assign axi_b_ready_o = rsp_ready_q;
   assign b_error = b_fire && (axi_b_i.resp != RespOkay);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -487,8 +498,8 @@ module kls_mem_port #(
   logic                                               r_done;
   logic                                               r_done_error;
 
-  assign axi_r_ready_o = 1'b1;
-  assign r_fire = axi_r_valid_i;
+  assign axi_r_ready_o = rsp_ready_q;
+  assign r_fire = axi_r_valid_i && axi_r_ready_o;
   assign r_trk = trk_t'(axi_r_i.id);
   // Pad the per-tracker state to a power of two so a stray ID reads zero
   for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_read_view

@@ -14,6 +14,9 @@ from .build import (
 )
 
 READ_OPS = (CoreOp.READ_SHARED, CoreOp.READ_UNIQUE, CoreOp.CLEAN_UNIQUE)
+# Cycles after the last with rst_n low until the slice's flops first change, two in the reset
+# synchronizer and one to the first edge of the released logic
+RESET_RELEASE_CYCLES = 3
 
 
 class Message:
@@ -141,6 +144,7 @@ class SlicePort:
         self.snoop_log = []
         self.init_done = False
         self.init_done_cycle = None
+        self.reset_cycle = 0
         self.first_open_cycle = None
         self.commits = 0
 
@@ -202,6 +206,7 @@ class SlicePort:
         check = env.check
         cycle = env.cycle
         if in_reset:
+            self.reset_cycle = cycle
             if not (env.random_init and cycle <= 1):
                 self._check_reset_outputs()
             return
@@ -251,7 +256,7 @@ class SlicePort:
         h = self.h
         for name in ("core_req_ready", "core_wdata_ready", "core_rsp_valid", "core_data_valid", "snp_valid",
                      "io_req_ready", "io_wdata_ready", "io_rsp_valid", "axi_arvalid", "axi_awvalid",
-                     "axi_wvalid", "event_valid"):
+                     "axi_wvalid", "axi_rready", "axi_bready", "event_valid"):
             self.env.check(value(h[name]) == 0,
                            f"slice {self.index}: {name} is {h[name].value} while reset is asserted")
         if self.index == 0:
@@ -325,8 +330,10 @@ class SlicePort:
         h = self.h
         model = self.env.model
         check = self.env.check
-        check(value(h["axi_rready"]) == 1, f"slice {self.index}: RREADY is low")
-        check(value(h["axi_bready"]) == 1, f"slice {self.index}: BREADY is low")
+        # Expect RREADY and BREADY from the first edge at which the slice's flops leave reset
+        expected = 1 if self.env.cycle - self.reset_cycle > RESET_RELEASE_CYCLES else 0
+        check(value(h["axi_rready"]) == expected, f"slice {self.index}: RREADY is not {expected}")
+        check(value(h["axi_bready"]) == expected, f"slice {self.index}: BREADY is not {expected}")
         for channel, names in (("ar", ("id", "addr", "len", "size", "burst")),
                                ("aw", ("id", "addr", "len", "size", "burst")),
                                ("w", ("data", "strb", "last", "user"))):
