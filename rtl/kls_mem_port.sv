@@ -626,27 +626,32 @@ module kls_mem_port #(
   assign fwd_done_trk_o   = forward_done_trk_q[DoneDelay-1];
 
   // Report bus errors
-  // A write and a read error can arrive together, so each kind waits in its own flag and the
-  // port sends one per cycle. Errors of one kind that arrive faster than that merge.
-  logic          write_error_q;
-  logic          read_error_q;
-  logic          send_write;
-  logic          send_read;
-  logic          error_valid_q;
-  kls_pkg::err_e error_q;
+  // The port sends one report per cycle and a write error goes first, so read errors wait in a
+  // count. Beyond the pending writes, every further B and every failed read takes a whole burst,
+  // so fewer than Pending + 3 read errors can wait.
+  localparam int unsigned ReadErrorWidth = $clog2(Pending + 3);
 
+  logic                               write_error_q;
+  logic          [ReadErrorWidth-1:0] read_errors_q;
+  logic                               read_error;
+  logic                               send_write;
+  logic                               send_read;
+  logic                               error_valid_q;
+  kls_pkg::err_e                      error_q;
+
+  assign read_error = r_done && r_done_error;
   assign send_write = write_error_q;
-  assign send_read  = read_error_q && !write_error_q;
+  assign send_read  = read_errors_q != '0 && !write_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_error_q <= 1'b0;
-      read_error_q  <= 1'b0;
+      read_errors_q <= '0;
       error_valid_q <= 1'b0;
       error_q       <= kls_pkg::ErrNone;
     end else begin
       write_error_q <= b_error || (write_error_q && !send_write);
-      read_error_q  <= (r_done && r_done_error) || (read_error_q && !send_read);
+      read_errors_q <= read_errors_q + ReadErrorWidth'(read_error) - ReadErrorWidth'(send_read);
       error_valid_q <= send_write || send_read;
       if (send_write) begin
         error_q <= kls_pkg::ErrAxiWrite;
@@ -749,6 +754,11 @@ module kls_mem_port #(
   else $error("kls_mem_port: write beat of no requested entry");
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q |-> w_q.strb == '1)
   else $error("kls_mem_port: partial write strobe");
+
+  // No lost read error
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_errors_q == '1 |-> !read_error || send_read)
+  else $error("kls_mem_port: read error count overflow");
 `endif
 
 endmodule
