@@ -771,10 +771,12 @@ module kls_tracker #(
           (fwd_done_valid_i && fwd_done_trk_i == self)) begin
         entry.mem_wait = 1'b0;
       end
+      // Keep the victim's ack apart from every later snoop of the tracker, such as a StashHint
       if (acks_done_valid_i && acks_done_trk_i == self) begin
         entry.snoop_wait = 1'b0;
         if (entry.snoop_victim) begin
           entry.victim_ack_data = acks_done_data_i;
+          entry.snoop_victim = 1'b0;
         end else begin
           entry.ack_data = acks_done_data_i;
         end
