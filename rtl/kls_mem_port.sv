@@ -211,6 +211,17 @@ module kls_mem_port #(
   assign head_blocked = |head_match;
   assign b_fire = axi_b_valid_i && axi_b_ready_o;
 
+  // Raise RREADY and BREADY from a flop that reset clears
+  logic rsp_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ready_q <= 1'b0;
+    end else begin
+      rsp_ready_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
@@ -397,7 +408,7 @@ module kls_mem_port #(
   pw_idx_t pw_done_idx_q;
   logic    b_error;
 
-  assign axi_b_ready_o = 1'b1;
+  assign axi_b_ready_o = rsp_ready_q;
   assign b_error = b_fire && (axi_b_i.resp != RespOkay);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -487,8 +498,8 @@ module kls_mem_port #(
   logic                                               r_done;
   logic                                               r_done_error;
 
-  assign axi_r_ready_o = 1'b1;
-  assign r_fire = axi_r_valid_i;
+  assign axi_r_ready_o = rsp_ready_q;
+  assign r_fire = axi_r_valid_i && axi_r_ready_o;
   assign r_trk = trk_t'(axi_r_i.id);
   // Pad the per-tracker state to a power of two so a stray ID reads zero
   for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_read_view
@@ -615,27 +626,32 @@ module kls_mem_port #(
   assign fwd_done_trk_o   = forward_done_trk_q[DoneDelay-1];
 
   // Report bus errors
-  // A write and a read error can arrive together, so each kind waits in its own flag and the
-  // port sends one per cycle. Errors of one kind that arrive faster than that merge.
-  logic          write_error_q;
-  logic          read_error_q;
-  logic          send_write;
-  logic          send_read;
-  logic          error_valid_q;
-  kls_pkg::err_e error_q;
+  // The port sends one report per cycle and a write error goes first, so read errors wait in a
+  // count. Beyond the pending writes, every further B and every failed read takes a whole burst,
+  // so fewer than Pending + 3 read errors can wait.
+  localparam int unsigned ReadErrorWidth = $clog2(Pending + 3);
 
+  logic                               write_error_q;
+  logic          [ReadErrorWidth-1:0] read_errors_q;
+  logic                               read_error;
+  logic                               send_write;
+  logic                               send_read;
+  logic                               error_valid_q;
+  kls_pkg::err_e                      error_q;
+
+  assign read_error = r_done && r_done_error;
   assign send_write = write_error_q;
-  assign send_read  = read_error_q && !write_error_q;
+  assign send_read  = read_errors_q != '0 && !write_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_error_q <= 1'b0;
-      read_error_q  <= 1'b0;
+      read_errors_q <= '0;
       error_valid_q <= 1'b0;
       error_q       <= kls_pkg::ErrNone;
     end else begin
       write_error_q <= b_error || (write_error_q && !send_write);
-      read_error_q  <= (r_done && r_done_error) || (read_error_q && !send_read);
+      read_errors_q <= read_errors_q + ReadErrorWidth'(read_error) - ReadErrorWidth'(send_read);
       error_valid_q <= send_write || send_read;
       if (send_write) begin
         error_q <= kls_pkg::ErrAxiWrite;
@@ -738,6 +754,11 @@ module kls_mem_port #(
   else $error("kls_mem_port: write beat of no requested entry");
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_q |-> w_q.strb == '1)
   else $error("kls_mem_port: partial write strobe");
+
+  // No lost read error
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   read_errors_q == '1 |-> !read_error || send_read)
+  else $error("kls_mem_port: read error count overflow");
 `endif
 
 endmodule
