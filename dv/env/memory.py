@@ -101,8 +101,10 @@ class SliceMemory:
         self.arrived = collections.deque()
         self.handshakes = collections.deque()
         self.burst = None
+        self.interleave = False
+        self.due_bursts = []
         self.b_delay = (4, 40)
-        self.held = {"aw": False, "w": False, "ar": False, "b": False}
+        self.held = {"aw": False, "w": False, "ar": False, "b": False, "r": False}
         self.ready_probability = {"aw": 1.0, "w": 1.0, "ar": 1.0}
         self.read_errors = {}
         self.stored_poison = {}
@@ -142,13 +144,14 @@ class SliceMemory:
             yield paused or self.held[name]
 
     def hold(self, channel, held=True):
-        """Hold AWREADY, WREADY or ARREADY low, or BVALID back, until released.
+        """Hold AWREADY, WREADY or ARREADY low, or BVALID or RVALID back, until released.
 
         A held B channel keeps every B response of the slice in its queue, in
-        order. The hold adds to any random backpressure.
+        order. A held R channel sends no beat, and the reads that fall due
+        meanwhile wait. The hold adds to any random backpressure.
         """
         self.held[channel] = held
-        if channel != "b" and self.ready_probability[channel] >= 1.0:
+        if channel in self.ready_probability and self.ready_probability[channel] >= 1.0:
             self.channels()[channel].pause = held
         self.env.log.info("slice %d memory: %s %s at cycle %d", self.slice, channel.upper(),
                           "held" if held else "released", self.now())
@@ -183,6 +186,7 @@ class SliceMemory:
         self.arrived.clear()
         self.handshakes.clear()
         self.burst = None
+        self.due_bursts.clear()
         self.ar_cycles.clear()
         self.first_beat.clear()
 
@@ -196,19 +200,49 @@ class SliceMemory:
         """Return the R beat to drive in this cycle as (id, data, resp, last), or None.
 
         The first beat of a read transfers exactly read_latency cycles after its AR
-        transfer, or later when earlier reads still hold the channel.
+        transfer, or later when earlier reads still hold the channel. With
+        interleave set, the reads that are due take turns beat by beat.
         """
+        if self.interleave:
+            return self._next_interleaved_beat(accepted)
         if self.burst is not None and accepted:
             self.burst[1] += 1
             if self.burst[1] == BEATS:
                 self.burst = None
+        if self.held["r"]:
+            return None
         if self.burst is None and self.handshakes and self.arrived:
             if self.handshakes[0] + self.read_latency - 1 <= self.now():
                 self.handshakes.popleft()
                 self.burst = [self.arrived.popleft(), 0]
         if self.burst is None:
             return None
-        (arid, _, data, errors), beat = self.burst
+        return self._beat(self.burst)
+
+    def _next_interleaved_beat(self, accepted):
+        # Send the burst whose beat was taken to the back of the turn
+        current = self.burst
+        if current is not None and accepted:
+            current[1] += 1
+            self.due_bursts.remove(current)
+            if current[1] < BEATS:
+                self.due_bursts.append(current)
+            current = None
+
+        # Add the reads that fall due in this cycle
+        while self.handshakes and self.arrived and self.handshakes[0] + self.read_latency - 1 <= self.now():
+            self.handshakes.popleft()
+            self.due_bursts.append([self.arrived.popleft(), 0])
+
+        if current is None and (self.held["r"] or not self.due_bursts):
+            self.burst = None
+            return None
+        self.burst = current if current is not None else self.due_bursts[0]
+        return self._beat(self.burst)
+
+    @staticmethod
+    def _beat(burst):
+        (arid, _, data, errors), beat = burst
         word = int.from_bytes(data[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES], "little")
         return arid, word, (AxiResp.SLVERR if beat in errors else AxiResp.OKAY), int(beat == BEATS - 1)
 
