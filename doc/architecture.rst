@@ -44,7 +44,7 @@ Unit                Job
 kls_ingress         shared request buffer with per-partition virtual queues, ready bits,
                     tracker credits, weighted deficit round robin, admission
 kls_tracker         48 trackers, same-line order, issue of passes, pulls, waits, retirement,
-                    with kls_tracker_order (age order, pass and retirement pickers),
+                    with kls_tracker_order (age order, pass deficits, pass and retirement pickers),
                     kls_tracker_wb (writeback commits) and kls_tracker_send (pulls, pulled
                     data, miss lines)
 kls_tag_pipe        the six-stage pipeline over the tag, replacement and deletion-map arrays
@@ -80,7 +80,9 @@ The registered ready bits of the ingress are computed one cycle ahead for every 
 
 In the cycle after admission, the tracker compares the new line address with every active tracker. If an earlier tracker holds the same line, the new one links behind the youngest of them and waits until it retires. This puts all requests to one line in admission order, whatever their source, and it avoids the loop in which two requests that wait for pulled data would each wait for the other. A WriteBack first makes a lookup pass, which holds its way so that no miss can choose the line as a victim, and only then sends its pull. When the line has arrived in its line buffer, a second pass writes it if the sender still owns the line.
 
-The tag pipeline takes one operation per cycle. The tracker offers newly admitted core requests and other passes (I/O requests, fills, completions and wake-ups, oldest first) in turn, so streaming partitions cannot take every slot from new requests. An I/O request counts with the other passes because a stash becomes ready only when its write data has arrived, long after its admission, and in the age order of new requests it would go ahead of every core request admitted meanwhile. The age order of the trackers is a full order from reset on, so the oldest ready tracker is always a single one, and its one-hot pick selects the pass record without a priority encoder. During the initialization sweep only sweep operations run.
+The tag pipeline takes one operation per cycle, and the partitions share it by their ``PART_WEIGHT``, as they share the admissions. Each partition has a deficit of passes. A new round adds the partition's weight to it (zero counts as one), up to twice the weight, and every pass lowers it by one. The tracker first offers the passes of partitions whose deficit is above one round's weight, then those of partitions with any deficit left, and then any ready pass. A new round begins when a pass goes while no ready pass has a deficit behind it. A partition that leaves part of its share unused therefore goes ahead of the others until it has caught up, so a light partition keeps its latency beside partitions that keep the pipeline busy, and no partition is ever held back while the pipeline has a free slot. A pass is charged to its partition in the cycle after it is picked, so a partition can take one pass beyond its deficit.
+
+Within the chosen group the tracker offers newly admitted core requests and other passes (I/O requests, fills, completions and wake-ups, oldest first) in turn, so streaming traffic cannot take every slot from new requests. An I/O request counts with the other passes because a stash becomes ready only when its write data has arrived, long after its admission, and in the age order of new requests it would go ahead of every core request admitted meanwhile. The age order of the trackers is a full order from reset on, so the oldest ready tracker is always a single one, and its one-hot pick selects the pass record without a priority encoder. During the initialization sweep only sweep operations run.
 
 ============  ================================================================================
 Stage         Work

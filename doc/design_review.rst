@@ -73,8 +73,8 @@ First review
    * - 12
      - Fills and replays of three streaming partitions take every pipeline slot from a fourth partition.
      - target miss
-     - Resource sleeps, and S0 alternates between new core requests and the other passes, I/O requests included. The partition's contract reserves a tracker and a buffer entry for each read it keeps in flight in a slice, and the maxima of the other partitions leave that reserve free.
-     - ``test_isolation`` (``top_isolation``)
+     - Resource sleeps, and the tracker shares the pipeline among the partitions by their weights, with new core requests and the other passes, I/O requests included, alternating within the group of partitions it picks from. The partition's contract reserves a tracker and a buffer entry for each request it keeps in flight in a slice, and the maxima of the other partitions leave that reserve free.
+     - ``test_isolation_full_rate`` (``top_isolation_full_rate``), ``test_isolation`` (``top_isolation``)
    * - 13
      - Writeback entries held until the B response limit a write stream to 40% of the bus.
      - target miss

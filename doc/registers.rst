@@ -288,7 +288,7 @@ cache open to it. A change takes effect in the cycle after the write, including 
      - ``WEIGHT``
      - RW
      - 1
-     - Share of admissions when partitions compete. Zero counts as one.
+     - Share of admissions and of tag-pipeline passes when partitions compete. Zero counts as one.
    * - ``0x14``
      - ``PART_QUOTAS``
      - 10:0

@@ -343,6 +343,15 @@ module kls_core #(
       .busy_o            (maint_busy_o)
   );
 
+  // Pass weights of the partitions
+  logic [Cfg.partitions-1:0][3:0] pass_weight;
+
+  always_comb begin
+    for (int unsigned part = 0; part < Cfg.partitions; part++) begin
+      pass_weight[part] = part_cfg_i[part].weight;
+    end
+  end
+
   kls_tracker #(
       .Cfg          (Cfg),
       .core_wdata_t (core_wdata_t),
@@ -386,6 +395,7 @@ module kls_core #(
       .retire_way_o       (retire_way),
       .retire_hold_valid_i(scrub_hold_valid),
       .retire_hold_trk_i  (scrub_hold_trk),
+      .weight_i           (pass_weight),
       .issue_valid_o      (issue_valid),
       .issue_o            (issue),
       .issue_ready_i      (issue_ready),

@@ -58,10 +58,11 @@ module kls_tracker #(
     input logic                                   retire_hold_valid_i,
     input logic [kls_pkg::tracker_width(Cfg)-1:0] retire_hold_trk_i,
 
-    // Passes to the tag pipeline
-    output logic        issue_valid_o,
-    output issue_port_t issue_o,
-    input  logic        issue_ready_i,
+    // Passes to the tag pipeline, in turns of each partition's weight
+    input  logic        [Cfg.partitions-1:0][3:0] weight_i,
+    output logic                                  issue_valid_o,
+    output issue_port_t                           issue_o,
+    input  logic                                  issue_ready_i,
 
     // Compare at S1
     input  logic [kls_pkg::line_addr_width(Cfg)-1:0] cmp_line_i,
@@ -387,6 +388,7 @@ module kls_tracker #(
       .candidates_i   (pick_candidates),
       .oldest_o       (pick_oldest),
       .older_o        (older),
+      .weight_i       (weight_i),
       .ready_new_i    (ready_new),
       .ready_other_i  (ready_other),
       .passes_i       (passes),

@@ -33,13 +33,14 @@ module kls_tracker_order #(
     output logic [Cfg.trackers-1:0][Cfg.trackers-1:0] older_o,
 
     // Passes to the tag pipeline
-    input  logic        [Cfg.trackers-1:0] ready_new_i,
-    input  logic        [Cfg.trackers-1:0] ready_other_i,
-    input  issue_port_t [Cfg.trackers-1:0] passes_i,
-    output logic                           issue_valid_o,
-    output issue_port_t                    issue_o,
-    input  logic                           issue_ready_i,
-    output logic        [Cfg.trackers-1:0] issue_mask_o
+    input  logic        [Cfg.partitions-1:0][3:0] weight_i,
+    input  logic        [  Cfg.trackers-1:0]      ready_new_i,
+    input  logic        [  Cfg.trackers-1:0]      ready_other_i,
+    input  issue_port_t [  Cfg.trackers-1:0]      passes_i,
+    output logic                                  issue_valid_o,
+    output issue_port_t                           issue_o,
+    input  logic                                  issue_ready_i,
+    output logic        [  Cfg.trackers-1:0]      issue_mask_o
 );
 
   `KLS_SLICE_TYPES(Cfg)
@@ -168,30 +169,113 @@ module kls_tracker_order #(
   assign retire_trk_o   = retire_trk_q;
   assign retire_part_o  = retire_part_q;
 
-  // Pick the next pass, alternating new requests with other passes
-  // The age order is total, so the oldest ready tracker is one-hot and selects its pass record
-  // with an AND-OR tree. A priority encoder and an indexed mux here missed the clock.
+  // Pick the next pass
+  // Passes of partitions with more than a round's weight left go first, then those of partitions
+  // with any deficit left, then any ready pass. The three groups are picked side by side and
+  // selected at the end, to keep one select on the path. The age order is total, so every pick is
+  // one-hot and selects its pass record with an AND-OR tree. A priority encoder and an indexed mux
+  // here missed the clock.
   localparam int unsigned PassWidth = $bits(issue_port_t);
+  localparam int unsigned Partitions = Cfg.partitions;
 
-  logic                        issue_valid_q;
-  issue_port_t                 issue_q;
-  logic                        prefer_new_q;
-  logic                        issue_load;
-  trk_vec_t                    new_oldest;
-  trk_vec_t                    other_oldest;
-  logic                        any_new;
-  logic                        any_other;
-  logic                        take_new;
-  trk_vec_t                    issue_select;
-  logic        [PassWidth-1:0] issue_pass;
+  typedef logic [4:0] credit_t;
+
+  logic                              issue_valid_q;
+  issue_port_t                       issue_q;
+  logic                              prefer_new_q;
+  logic                              issue_load;
+  logic                              issue_any;
+  trk_vec_t                          new_oldest;
+  trk_vec_t                          other_oldest;
+  trk_vec_t                          lag_new_oldest;
+  trk_vec_t                          lag_other_oldest;
+  trk_vec_t                          funded_new_oldest;
+  trk_vec_t                          funded_other_oldest;
+  trk_vec_t                          in_lagging;
+  trk_vec_t                          in_funded;
+  logic                              any_new;
+  logic                              any_other;
+  logic                              lag_any_new;
+  logic                              lag_any_other;
+  logic                              funded_any_new;
+  logic                              funded_any_other;
+  logic                              lag_any;
+  logic                              funded_any;
+  logic                              pick_new;
+  logic                              pick_other;
+  logic                              take_new;
+  trk_vec_t                          issue_select;
+  logic        [ PassWidth-1:0]      issue_pass;
+
+  // Keep a pass deficit per partition
+  logic        [Partitions-1:0][3:0] weight_q;
+  credit_t     [Partitions-1:0]      credit_q;
+  credit_t     [Partitions-1:0]      credit_d;
+  credit_t     [Partitions-1:0]      quantum;
+  part_vec_t                         lagging_q;
+  part_vec_t                         funded_q;
+  trk_vec_t                          charge_q;
+  part_vec_t                         charged;
+
+  // Register the weights
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+    end else begin
+      weight_q <= weight_i;
+    end
+  end
+
+  // Mark the trackers of lagging and funded partitions
+  always_comb begin
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      in_lagging[index] = lagging_q[parts_i[index]];
+      in_funded[index]  = funded_q[parts_i[index]];
+    end
+  end
 
   assign issue_load = !issue_valid_q || issue_ready_i;
-  assign new_oldest = oldest(ready_new_i, older_q);
-  assign other_oldest = oldest(ready_other_i, older_q);
   assign any_new = ready_new_i != '0;
   assign any_other = ready_other_i != '0;
-  assign take_new = any_new && (prefer_new_q || !any_other);
-  assign issue_select = take_new ? new_oldest : other_oldest;
+  assign issue_any = any_new || any_other;
+  assign new_oldest = oldest(ready_new_i, older_q);
+  assign other_oldest = oldest(ready_other_i, older_q);
+  assign lag_new_oldest = oldest(ready_new_i & in_lagging, older_q);
+  assign lag_other_oldest = oldest(ready_other_i & in_lagging, older_q);
+  assign funded_new_oldest = oldest(ready_new_i & in_funded, older_q);
+  assign funded_other_oldest = oldest(ready_other_i & in_funded, older_q);
+  assign lag_any_new = (ready_new_i & in_lagging) != '0;
+  assign lag_any_other = (ready_other_i & in_lagging) != '0;
+  assign funded_any_new = (ready_new_i & in_funded) != '0;
+  assign funded_any_other = (ready_other_i & in_funded) != '0;
+  assign lag_any = lag_any_new || lag_any_other;
+  assign funded_any = funded_any_new || funded_any_other;
+
+  // Take the first group with a ready pass
+  always_comb begin
+    if (lag_any) begin
+      pick_new   = lag_any_new;
+      pick_other = lag_any_other;
+    end else if (funded_any) begin
+      pick_new   = funded_any_new;
+      pick_other = funded_any_other;
+    end else begin
+      pick_new   = any_new;
+      pick_other = any_other;
+    end
+  end
+
+  assign take_new = pick_new && (prefer_new_q || !pick_other);
+
+  always_comb begin
+    if (lag_any) begin
+      issue_select = take_new ? lag_new_oldest : lag_other_oldest;
+    end else if (funded_any) begin
+      issue_select = take_new ? funded_new_oldest : funded_other_oldest;
+    end else begin
+      issue_select = take_new ? new_oldest : other_oldest;
+    end
+  end
 
   // Select the pass record
   always_comb begin
@@ -207,9 +291,9 @@ module kls_tracker_order #(
       issue_q       <= '0;
       prefer_new_q  <= 1'b1;
     end else if (issue_load) begin
-      issue_valid_q <= any_new || any_other;
+      issue_valid_q <= issue_any;
       issue_q       <= issue_port_t'(issue_pass);
-      if (any_new && any_other) begin
+      if (pick_new && pick_other) begin
         prefer_new_q <= !take_new;
       end
     end
@@ -218,6 +302,58 @@ module kls_tracker_order #(
   assign issue_valid_o = issue_valid_q;
   assign issue_o = issue_q;
   assign issue_mask_o = issue_load ? issue_select : '0;
+
+  // Charge each pass to its partition in the cycle after its pick
+  // The partition of the pick is taken from the registered pick, to keep the pick's path short.
+  // A partition can therefore take one pass beyond its deficit, which is not carried as a debt.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_q <= '0;
+    end else begin
+      charge_q <= issue_load ? issue_select : '0;
+    end
+  end
+
+  always_comb begin
+    charged = '0;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      if (charge_q[index]) begin
+        charged[parts_i[index]] = 1'b1;
+      end
+    end
+  end
+
+  // Refill every deficit when a pass goes without one, up to two rounds' worth
+  always_comb begin
+    for (int unsigned part = 0; part < Partitions; part++) begin
+      logic [5:0] refilled;
+      logic [5:0] ceiling;
+      quantum[part]  = weight_q[part] == '0 ? credit_t'(1) : credit_t'(weight_q[part]);
+      refilled       = {1'b0, credit_q[part]} + {1'b0, quantum[part]};
+      ceiling        = {quantum[part], 1'b0};
+      credit_d[part] = credit_q[part];
+      if (issue_load && issue_any && !funded_any) begin
+        credit_d[part] = refilled > ceiling ? ceiling[4:0] : refilled[4:0];
+      end
+      if (charged[part] && credit_d[part] != '0) begin
+        credit_d[part] = credit_d[part] - credit_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q  <= '0;
+      lagging_q <= '0;
+      funded_q  <= '0;
+    end else begin
+      credit_q <= credit_d;
+      for (int unsigned part = 0; part < Partitions; part++) begin
+        lagging_q[part] <= credit_d[part] > quantum[part];
+        funded_q[part]  <= credit_d[part] != '0;
+      end
+    end
+  end
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_valid_o && !issue_ready_i |=>
@@ -230,6 +366,19 @@ module kls_tracker_order #(
       issue_select
   ) && ((ready_new_i | ready_other_i) == '0 || issue_select != '0))
   else $error("kls_tracker_order: pass pick %b of %b", issue_select, ready_new_i | ready_other_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_select != '0 && funded_any |->
+                   (issue_select & in_funded) == issue_select)
+  else $error("kls_tracker_order: pass pick %b of a partition without deficit", issue_select);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_select != '0 && lag_any |->
+                   (issue_select & in_lagging) == issue_select)
+  else $error("kls_tracker_order: pass pick %b ahead of a lagging partition", issue_select);
+
+  for (genvar part = 0; part < Partitions; part++) begin : gen_credit_checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q[part] <= 5'd30)
+    else $error("kls_tracker_order: deficit %0d of partition %0d", credit_q[part], part);
+  end
 
   for (genvar pick = 0; pick < Picks; pick++) begin : gen_pick_checks
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

@@ -73,6 +73,7 @@ module kls_formal_tracker_order #(
       .candidates_i   (candidates_i),
       .oldest_o       (oldest),
       .older_o        (older),
+      .weight_i       ('0),
       .ready_new_i    (ready_new_i),
       .ready_other_i  (ready_other_i),
       .passes_i       (passes_i),
