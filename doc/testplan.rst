@@ -462,8 +462,11 @@ The unit testbench ``front_suspect`` checks both ends of the shipped window of 2
      - the throughput, latency, bandwidth and fairness targets of the README
      - fairness over 20,000 cycles
    * - ``top_isolation``
-     - the isolation target, a replayed trace alone and beside three streaming partitions
+     - a lighter-load check of the isolation limits, a replayed trace alone and beside three partitions streaming over both slices with eight reads per core
      - one trace, replayed twice
+   * - ``top_isolation_full_rate``
+     - the isolation target, a warm trace alone and beside three partitions streaming misses and stashes at full rate on its slice
+     - one trace, replayed three times
 
 Coverage runs
 -------------
@@ -471,7 +474,7 @@ Coverage runs
 ``make coverage`` runs every unit testbench that ``make test`` runs under Verilator, and the top-level tests listed in ``dv/coverage.list``.
 They were chosen from coverage runs of 33 of the small build's top-level tests, for the cover points and lines that each one hits alone, against its run time.
 The runs that were left out of the list added one branch and no line or cover point to it.
-These top-level tests have not been run under coverage: ``top_random_hot_lines``, ``top_random_set_conflicts``, ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``, ``top_pool_random``, ``top_io_random``, ``top_reset_mid_traffic``, ``top_review2``, every case of ``top_review`` but two, ``top_targets``, ``top_isolation``, ``top_suspect_window`` and the five ``top_dbuf_review`` tests.
+These top-level tests have not been run under coverage: ``top_random_hot_lines``, ``top_random_set_conflicts``, ``top_random_no_write_back``, ``top_random_no_write_back_conflicts``, ``top_pool_random``, ``top_io_random``, ``top_reset_mid_traffic``, ``top_review2``, every case of ``top_review`` but two, ``top_targets``, ``top_isolation``, ``top_isolation_full_rate``, ``top_suspect_window`` and the five ``top_dbuf_review`` tests.
 Every test left out still runs in ``make test`` on the simulator.
 Of the long tests above, only ``top_random_backpressure`` runs under coverage, because it alone fills the response unit's and the directory's queues.
 

@@ -118,6 +118,7 @@ class SlicePort:
         self.ack_lines = {}
         self.driven_ack = None
         self.prefer_ready = 0.7
+        self.first_parts = ()
 
         # Backpressure of the outbound channels
         self.ready_probability = {"rsp": 1.0, "data": 1.0, "snp": 1.0}
@@ -587,6 +588,9 @@ class SlicePort:
             self.ready_now = None
             if due:
                 ready = [item for item in due if (ready_bits >> item[2].part) & 1]
+                first = [item for item in ready if item[2].part in self.first_parts]
+                if first:
+                    ready = first
                 if ready and rng.random() < self.prefer_ready:
                     pick = min(ready, key=lambda item: (item[0], item[1]))
                 elif self.prefer_ready >= 1.0:

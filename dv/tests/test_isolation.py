@@ -1,4 +1,4 @@
-"""Isolation of one partition from the traffic of the others"""
+"""Isolation of one partition from the traffic of the others, at a lighter load"""
 
 import random
 import sys
@@ -34,7 +34,7 @@ CONTRACT = {
        for part in STREAM_PARTS},
 }
 
-# Targets of the requirements
+# Limits of the isolation target, here at a lighter load than the requirement's
 HIT_RATE_DROP = 1.0
 LATENCY_RISE = 0.20
 
@@ -192,7 +192,12 @@ async def measure(env, first_set, label):
 
 @cocotb.test()
 async def isolation(dut):
-    """A partition's hit rate and slice latency beside three partitions streaming misses and stashes."""
+    """A partition's hit rate and slice latency beside three partitions streaming misses and stashes.
+
+    The streams are held to eight reads per core and spread over both slices, and the means include
+    the trace's first reads of each line, so this is a lighter load than the requirement's isolation
+    target. test_isolation_full_rate.py measures at the requirement's conditions.
+    """
     env = Env(dut, seed=121, name="isolation")
     env.directed()
     env.io.enable()
@@ -207,7 +212,7 @@ async def isolation(dut):
     alone = await measure(env, 100, "alone")
     await env.drain()
 
-    # Three partitions stream misses and stashes at full rate over the same sets
+    # Three partitions stream misses and stashes over the same sets
     fresh = (line_in(number % 2, 300 + (number // 2) % TRACE_SETS, 1 + number // 64) for number in range(1000000))
     streams = Stream(env, cores=range(2, 8), outstanding=8, fresh=fresh)
     stash_lines = [line_stream(slice_index, 300, TRACE_SETS, 5000) for slice_index in (0, 1)]
@@ -233,8 +238,8 @@ async def isolation(dut):
     drop = alone[0] - beside[0]
     rise = (beside[1] - alone[1]) / alone[1] if alone[1] else float("inf")
     stashed = sum(1 for txn in env.io.txns if txn.outcome == "stash")
-    env.log.info("FIGURE isolation: hit rate fell by %.2f points (target at most %.1f), mean latency rose by %.1f%% "
-                 "(target at most %.0f%%); %d stashes and %d misses of the other partitions",
+    env.log.info("FIGURE isolation: hit rate fell by %.2f points (limit %.1f), mean latency rose by %.1f%% "
+                 "(limit %.0f%%); %d stashes and %d misses of the other partitions",
                  drop, HIT_RATE_DROP, 100 * rise, 100 * LATENCY_RISE, stashed, len(streams.txns))
     env.check(stashed > 100 and len(streams.txns) > 100,
               f"the other partitions made only {stashed} stashes and {len(streams.txns)} misses")
