@@ -34,7 +34,7 @@ Both builds target one 320 MHz clock in ASAP7. The build differences live in one
 Working now:
 
 - Ingress with per-partition virtual queues, reserved and capped entries, registered per-partition ready bits, tracker and pool credits, and weighted deficit round robin.
-- Six-stage tag pipeline with SECDED tags, four-cycle write bypass and resource sleeps, with the S3 decision reading flags and compares prepared in S2. Data array of four banks with SECDED per 64-bit word.
+- Six-stage tag pipeline, whose passes the partitions share by weight, with SECDED tags, four-cycle write bypass and resource sleeps, with the S3 decision reading flags and compares prepared in S2. Data array of four banks with SECDED per 64-bit word.
 - Hierarchical directory: owner pointer, cluster vector and pointers into a shared sharer pool (256 or 1,024 vectors per slice with SECDED) under per-partition quotas and credits, snoops with target vectors, ack collection and CompAck. Dirty snoop data is taken only from the core that the owner pointer names.
 - 48 trackers with same-line ordering by admission, line buffers, 16-entry writeback buffer with eviction and deletion reserves, 48-entry pending-write table and AXI4 master. A read that finds its line in a writeback entry takes the data from the entry.
 - Per-partition tree pseudo-LRU, victim choice over the way mask with occupancy bounds.
@@ -86,15 +86,15 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | AXI read bandwidth on streaming misses | at least 90% | 100% | `make test` |
 | AXI read bandwidth on streaming misses, every victim dirty | at least 90% | 100% | `make test` (`top_targets_victims`) |
 | AXI read bandwidth on streaming misses, victims modified in a core that acks with data | at least 90% | 100% | `make test` (`top_targets_victims`) |
-| AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 93.0% (92.8% with the same limits and no flood) | `make test` (`top_targets_flood`) |
-| Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 49.99%, 25.01%, 12.50%, 12.50% | `make test` |
-| Idle partition's first grant | within 16 cycles | 1 cycle more than on an idle slice, also for probes sent 16 cycles after the EvCommit of a boosted probe | `make test` (`top_targets`) |
+| AXI read bandwidth on streaming misses beside a WriteBack flood (43 trackers for the misses, 4 for the flood) | at least 90% | 92.6% (92.8% with the same limits and no flood) | `make test` (`top_targets_flood`) |
+| Fairness, weights 4:2:1:1, 20,000 cycles | each within 3% | 50.00%, 25.00%, 12.50%, 12.50% | `make test` |
+| Idle partition's first grant | within 16 cycles | no cycle more than on an idle slice, also for probes sent 16 cycles after the EvCommit of a boosted probe | `make test` (`top_targets`) |
 | Shares with partition 0 backlogged at weight 8 and fifteen partitions at weight 1 each sending a request every 17 cycles (full build, ingress unit testbench) | each within 3% of its weighted max-min share (34.78% and 4.35%) | 34.78% for partition 0, 4.35% for each of the others (6,956 and 869 or 870 of 20,000 admissions in 20,000 cycles) | `make test` (`front_wdrr_share`) |
 | Second ReadShared of one line, back to back (contended) | reported only | 26 cycles | `make test` |
 | I/O read bandwidth, back-to-back IoReads that hit, one slice | reported only; the specification's limit is one `IoRspData` beat every cycle | 1.000 (2000 beats in 2000 cycles) | `make test` (`top_review3_io_flood`) |
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
-| Isolation beside streaming partitions | hit rate within 1 point, latency within 20% | hit rate 96.80% alone and beside, mean slice latency 16.77 and 18.19 cycles (+8.5%), met with the contract below | `make test` (`top_isolation`) |
+| Isolation of a warm trace beside three partitions streaming misses and stashes at full rate on its slice | hit rate within 1 point, mean slice latency within 20% | hit rate 100.00% alone and beside, mean slice latency 12.26 and 12.88 cycles (+5.1%), met with the contract below | `make test` (`top_isolation_full_rate`) |
 | Line coverage of `rtl/`, small build | at least 90% | 98.8% (3,587 of 3,629) | `make coverage` |
 | Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,251 of 1,279) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
@@ -102,12 +102,25 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -32.6 ns, 5.47 M cells (897,694 registers), missed (see below) | `make synth` |
 | Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +21.8 ps | `make pnr` |
 
-The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
+The isolation figure is measured on slice 0 with the same partition contract in both runs. Partition 0 replays 2,000 ReadShareds in a fixed order over 512 lines, two in each of 256 sets, from cores 0 and 4. Each core holds at most four reads (a read until its CompAck has left) and four Evicts, and it evicts every line it receives. The trace is run once to warm its lines and is then measured alone and beside the streams. Partitions 1 to 3 keep ReadShareds of fresh lines at the core port, which takes one in every cycle that partition 0 leaves free, and IoWrites of fresh lines that stash into their own partition at the I/O port, which takes one whenever their ready bits allow. The latency is counted from the acceptance of each read of the trace to its data response. `top_isolation` runs a lighter load (streams over both slices held to eight reads per core, and means that include the first reads of each line) and checks the same limits.
 
-| Partition | `PART_TRACKERS.RESERVED` | `PART_TRACKERS.MAX` | `PART_ENTRIES.RESERVED` | `PART_ENTRIES.MAX` | `PART_WEIGHT` |
-|---|---|---|---|---|---|
-| 0 (replay) | 8 | 40 | 8 | 32 | 4 |
-| 1 to 3 (streaming) | 2 | 13 | 2 | 18 | 1 |
+| Partition | `PART_WAY_MASK` | `PART_TRACKERS.RESERVED` | `PART_TRACKERS.MAX` | `PART_ENTRIES.RESERVED` | `PART_ENTRIES.MAX` | `PART_WEIGHT` | `PART_QUOTAS.STASH` |
+|---|---|---|---|---|---|---|---|
+| 0 (replay) | 0x0F | 20 | 40 | 16 | 32 | 8 | 0 |
+| 1 to 3 (streaming) | 0xF0 | 2 | 9 | 2 | 16 | 1 | 2 |
+
+Partition 0 reserves a buffer entry and a tracker for each of the 16 requests that its cores can hold, and four more trackers for the cycles between a CompAck and the retirement. The maxima of the streaming partitions add up to what is left beside that reserve.
+
+The mean slice latency of the trace's reads splits as follows, alone and beside the streams (`top_isolation_full_rate`).
+
+| Stage | Alone (cycles) | Beside (cycles) |
+|---|---|---|
+| Ingress queue, acceptance to grant | 1.00 | 1.94 |
+| Admission stage | 1.00 | 1.00 |
+| Admission to the first pipeline pass | 3.26 | 2.90 |
+| First pass to EvCommit | 5.00 | 5.00 |
+| EvCommit to the data response | 2.00 | 2.04 |
+| Total | 12.26 | 12.88 |
 
 A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_flood` (the stream alone, 563 misses), against the architecture's budget of about 170. The memory's own latency of 150 cycles is most of it, and 43 trackers then carry 91.6% of the read rate.
 
@@ -121,8 +134,6 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 | Fill pass to data sent | 6.0 |
 | Data sent to CompAck (ring delay of one cycle each way) | 7.0 |
 | CompAck to retirement | 2.0 |
-
-Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.16 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.50 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
 The full-build figure comes from a run on this tree, with the writeback entries' data in the data buffer. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took about 20 minutes with three threads on a loaded machine. The same build had 5.79 M cells (966,502 registers) and a worst slack of -467 ps before the writeback data moved into the buffer and before the suspect table and the I/O response unit were retimed. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
 
@@ -176,6 +187,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
 - The full build misses 320 MHz before placement by 112 ps (`make synth`, total negative slack -32.6 ns). Two attempts were made on this tree: the suspect table now resolves its three error ports side by side and keeps each entry's expiry in a flag, and the I/O response unit builds its rotating pointer beside its encoders, which took the worst slack from -467 ps to -271 ps and then to -91 ps before the data buffer merge. The worst paths now run from the S3 partition decision (`alloc_part_q`) through the S4 writeback-entry take into the writeback buffer's state, address, ack and age registers and into the pool credit counters, and inside the error queue from its rotating pointer to its slots. Run to run, the same endpoints moved by up to 200 ps as other parts of the slice changed. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
+- The pass picker of `kls_tracker_order` shares the tag pipeline by partition weight with three groups of age picks side by side and one select at the end. No build was synthesized with it, so its timing at 320 MHz is not measured, and the formal proof of the tracker age order leaves the partitions and weights at zero.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
@@ -206,4 +218,4 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The cover point `full_mem_write_queue` is missed since the writeback entries' data moved into the data buffer, and is listed in `dv/cover/known_misses.txt`. `top_full_w_queue` hit it before that change and still passes. The memory port's write queue now holds committed entries that wait for the buffer's W reader, and by reasoning it holds at most 15 of its 16 places, because the reader always keeps an earlier entry while it refuses a request. This was not traced in simulation.
 - The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
 - A `.ci/run` on a clean clone of this tree took 25 minutes on eight cores with the machine otherwise nearly idle: the package install, lint, elaboration and mutants about 5, `make coverage` 11 (652 s for 51 runs), `make test` 8 (456 s for the 118 tests it ran, with 23 unit testbench runs counted from `make coverage`) and `make formal` under 2. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI).
-- `make test` alone, without the runs shared with `make coverage`, took 1,041 s on eight jobs in an earlier CI run, over the ten-minute aim. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
+- `make test` alone, without the runs shared with `make coverage`, took 1,041 s on eight jobs in an earlier CI run, over the ten-minute aim. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. `top_isolation_full_rate` was added after that measurement and took 206 s alone on a loaded machine. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
