@@ -188,6 +188,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
 - The full build misses 320 MHz before placement by 112 ps (`make synth`, total negative slack -32.6 ns). Two attempts were made on this tree: the suspect table now resolves its three error ports side by side and keeps each entry's expiry in a flag, and the I/O response unit builds its rotating pointer beside its encoders, which took the worst slack from -467 ps to -271 ps and then to -91 ps before the data buffer merge. The worst paths now run from the S3 partition decision (`alloc_part_q`) through the S4 writeback-entry take into the writeback buffer's state, address, ack and age registers and into the pool credit counters, and inside the error queue from its rotating pointer to its slots. Run to run, the same endpoints moved by up to 200 ps as other parts of the slice changed. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
 - The pass picker of `kls_tracker_order` shares the tag pipeline by partition weight with three groups of age picks side by side and one select at the end. No build was synthesized with it, so its timing at 320 MHz is not measured, and the formal proof of the tracker age order leaves the partitions and weights at zero.
+- The isolation target is met only with a contract that gives the replaying partition room beyond its own load. Run as `top_isolation_full_rate` in a copy of this tree with `REPLAY_WEIGHT` set to 4, the mean slice latency rose by 27.0% (5.53 cycles from admission to the first pass, against 3.26 alone), because 4 of 7 passes at weights 4:1:1:1 is, by reasoning, close to the share that the trace takes alone (4,000 requests in 7,252 cycles). With 8 reserved trackers and entries at weight 4 (and streaming maxima of 13 trackers and 18 entries) it rose by 94.0%, most of it from acceptance to grant (10.54 cycles against 1.00 alone).
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
