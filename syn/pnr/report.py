@@ -8,10 +8,13 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+ASYNC_CHECKS = ("recovery", "removal")
 PLATFORM = "asap7"
 VARIANT = "base"
 
 SLACK_LINE = re.compile(r"slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)$")
+ASYNC_PINS_LINE = re.compile(r"async pins (\d+)$")
+ASYNC_SLACK_LINE = re.compile(r"slack (\w+) (recovery|removal) (?:worst (-?[\d.]+)|(none|unconstrained))$")
 NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 UNROUTED_LINE = re.compile(r"unrouted \S+$")
 CELLS_LINE = re.compile(r"cells logic (\d+) macros (\d+)$")
@@ -34,7 +37,8 @@ def read_figures(path):
     """Read the figures ahead of the path listing of the unit report."""
     text = read_text(path)
     slacks = {}
-    nets = cells = None
+    async_slacks = {}
+    async_pins = nets = cells = None
     for number, line in enumerate(text.splitlines(), 1):
         line = line.strip()
         if line.startswith("paths "):
@@ -42,6 +46,11 @@ def read_figures(path):
         if match := SLACK_LINE.match(line):
             corner, check, worst, total = match.groups()
             slacks[(corner, check)] = (float(worst), float(total))
+        elif match := ASYNC_PINS_LINE.match(line):
+            async_pins = int(match.group(1))
+        elif match := ASYNC_SLACK_LINE.match(line):
+            corner, check, worst, word = match.groups()
+            async_slacks[(corner, check)] = float(worst) if worst is not None else word
         elif match := NETS_LINE.match(line):
             nets = tuple(int(value) for value in match.groups())
         elif UNROUTED_LINE.match(line):
@@ -52,6 +61,9 @@ def read_figures(path):
             raise ReportError(f"{path}:{number}: unparsed line: {line}")
     ended = text.rstrip().endswith("end")
     missing = [f"slack {c} {k}" for c in CORNERS for k in CHECKS if (c, k) not in slacks]
+    missing += [f"slack {c} {k}" for c in CORNERS for k in ASYNC_CHECKS if (c, k) not in async_slacks]
+    if async_pins is None:
+        missing.append("async pins")
     if nets is None:
         missing.append("nets")
     if cells is None:
@@ -60,7 +72,7 @@ def read_figures(path):
         missing.append("end")
     if missing:
         raise ReportError(f"{path}: missing sections: {', '.join(missing)}")
-    return slacks, nets, cells
+    return slacks, async_pins, async_slacks, nets, cells
 
 
 def read_drc(log_path, drc_path):
@@ -103,7 +115,7 @@ def summarize(folder, unit):
     work = folder / unit
     reports = work / "reports" / PLATFORM / unit / VARIANT
     logs = work / "logs" / PLATFORM / unit / VARIANT
-    slacks, nets, cells = read_figures(reports / "6_unit.rpt")
+    slacks, async_pins, async_slacks, nets, cells = read_figures(reports / "6_unit.rpt")
     drc = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
     seconds = read_seconds(work / "flow_seconds")
     equivalence, golden_x = read_equivalence(work / "equiv")
@@ -116,10 +128,23 @@ def summarize(folder, unit):
     for (corner, check), (worst, _) in sorted(slacks.items()):
         if worst < 0:
             faults.append(f"{check} slack {worst:.2f} ps at {corner}")
+
+    # A unit without asynchronous pins has no recovery or removal check, any other must have both
+    for (corner, check), worst in sorted(async_slacks.items()):
+        if worst == "none" and async_pins:
+            faults.append(f"no {check} figure at {corner} for {async_pins} asynchronous pins")
+        elif worst == "unconstrained":
+            faults.append(f"{check} at {corner} unconstrained")
+        elif worst != "none" and worst < 0:
+            faults.append(f"{check} slack {worst:.2f} ps at {corner}")
     if equivalence:
         faults.append(f"equivalence not proved (exit {equivalence})")
     row = [unit, str(cells[0]), str(cells[1]), str(nets[0]), str(nets[1]), str(drc)]
     row += [f"{slacks[(corner, check)][0]:.1f}" for corner in CORNERS for check in CHECKS]
+    for corner in CORNERS:
+        for check in ASYNC_CHECKS:
+            worst = async_slacks[(corner, check)]
+            row.append(worst if isinstance(worst, str) else f"{worst:.1f}")
     row.append(str(seconds))
     if equivalence:
         row.append(f"exit {equivalence}")
@@ -136,6 +161,7 @@ def main():
 
     header = ["unit", "cells", "macros", "nets", "unrouted", "DRC"]
     header += [f"{corner} {check}" for corner in CORNERS for check in CHECKS]
+    header += [f"{corner} {check}" for corner in CORNERS for check in ASYNC_CHECKS]
     header += ["flow s", "equivalence"]
     rows = [header]
     failed = False

@@ -12,6 +12,27 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Record the worst recovery and removal slack of each corner
+# These checks are part of the setup and hold figures above and are given apart here.
+set async_pins [all_registers -async_pins]
+puts $report "async pins [llength $async_pins]"
+foreach corner $::env(CORNERS) {
+  foreach {check side} {recovery max removal min} {
+    if {[llength $async_pins] == 0} {
+      puts $report "slack $corner $check none"
+      continue
+    }
+    set paths [find_timing_paths -to $async_pins -path_delay $side -corner $corner \
+                 -sort_by_slack -group_path_count 1]
+    if {[llength $paths] == 0} {
+      puts $report "slack $corner $check unconstrained"
+      continue
+    }
+    set slack [get_property [lindex $paths 0] slack]
+    puts $report [format "slack %s %s worst %.2f" $corner $check $slack]
+  }
+}
+
 # Count routed and unrouted signal nets
 # A signal net with two or more pins and no wire was left unrouted by the router.
 set block [ord::get_db_block]
@@ -53,6 +74,10 @@ foreach corner $::env(CORNERS) {
   close $report
   report_checks -path_delay max -corner $corner -format full_clock_expanded >> $report_name
   report_checks -path_delay min -corner $corner -format full_clock_expanded >> $report_name
+  if {[llength $async_pins] > 0} {
+    report_checks -to $async_pins -path_delay min_max -corner $corner \
+      -format full_clock_expanded >> $report_name
+  }
   set report [open $report_name a]
 }
 puts $report "end"
