@@ -18,7 +18,13 @@ set_output_delay -clock clk_i -max $io_max [all_outputs]
 set_output_delay -clock clk_i -min $io_min [all_outputs]
 
 # Reset
-# The reset tree is unbuffered before placement, so only data pins are timed there: the reset input
-# and the recovery and removal checks of asynchronous pins are excluded.
+# The reset input reaches only the flops of the reset synchronizer, which take it asynchronously and
+# may go metastable on its release, so its paths are not timed.
 set_false_path -from [get_ports rst_ni]
-set_false_path -to [all_registers -async_pins]
+
+# Reset tree
+# The synchronized release must reach every flop of a slice in the same cycle, so recovery and
+# removal are timed at every asynchronous pin. The tree is buffered at placement, so its nets are
+# ideal until then.
+set reset_nets [concat [get_nets u_llc.rst_sync_n] [get_nets {u_llc.g_slice[*].u_slice/rst_ni}]]
+set_ideal_network $reset_nets
