@@ -79,6 +79,25 @@ set worst [worst_slack -max]
 puts "synth: $top worst setup slack $worst ps"
 puts "synth: $top total negative slack [total_negative_slack -max] ps"
 
+# Report the worst recovery path apart
+# Removal is a hold check, which synthesis does not time.
+set async_pins [all_registers -async_pins]
+set recovery none
+if {[llength $async_pins] == 0} {
+  puts "synth: $top worst recovery slack none, no asynchronous pin"
+} else {
+  set recovery_file $outdir/$top.recovery.rpt
+  report_checks -path_delay max -to $async_pins -format end -group_path_count 1 > $recovery_file
+  set handle [open $recovery_file]
+  set recovery_text [read $handle]
+  close $handle
+  if {![regexp -line {^Endpoint (\S+), slack ([^,[:space:]]+)} $recovery_text -> endpoint recovery]} {
+    error "synth: no recovery check in $recovery_file"
+  }
+  puts "synth: $top worst recovery slack $recovery ps at $endpoint"
+  report_checks -path_delay max -to $async_pins
+}
+
 # List the worst endpoints, one line each
 set endpoint_count 20000
 set endpoint_file $outdir/$top.endpoints.rpt
@@ -132,7 +151,10 @@ foreach group [lrange $group_order 0 [expr {$group_limit - 1}]] {
 puts "synth: worst paths of the [llength $group_pins] groups, worst first"
 report_checks -path_delay max -to $group_pins -group_path_count [llength $group_pins]
 
-# Fail on a missed clock
+# Fail on a missed clock or reset release
 if {$worst < 0} {
   error "synth: $top misses the clock by [expr {-$worst}] ps"
+}
+if {$recovery ne "none" && $recovery < 0} {
+  error "synth: $top misses recovery by [expr {-$recovery}] ps"
 }
