@@ -179,7 +179,7 @@ pnr-unit-%:
 	@echo "pnr: $* synthesis, log in $(PNR_DIR)/$*/synth.log"
 	@$(call synth_cmd,$*,syn/pnr/$*.f,$(PNR_SDC),$(PNR_DIR)/$*/synth) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth.log; exit 1; }
-	@grep "^synth:.*worst setup slack" $(PNR_DIR)/$*/synth.log
+	@grep "^synth:.*worst \(setup\|recovery\) slack" $(PNR_DIR)/$*/synth.log
 	@echo "pnr: $* place and route, log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); \
 	$(call pnr_flow_cmd,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth/$*.v,$(UNIT_MACROS_$*),$(PNR_DIR)/$*) \
