@@ -100,7 +100,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -32.6 ns, 5.47 M cells (897,694 registers), missed (see below) | `make synth` |
-| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +21.8 ps | `make pnr` |
+| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
 
@@ -141,26 +141,28 @@ The full-build figure comes from a run on this tree, with the writeback entries'
 
 ## Layout
 
-The block is laid out unit by unit, because both builds are far past 40,000 cells (5.47 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on two cores. The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup or hold slack at either corner, or a proof that did not end with exit 0.
+The block is laid out unit by unit, because both builds are far past 40,000 cells (5.47 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0.
 
-The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
+The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The reset input `rst_ni` takes the same delays as the other inputs, because in the slice it is driven by the reset synchronizer, which is a register. Recovery and removal are therefore checked from it at every asynchronous pin of the unit. These checks are part of the setup and hold slacks, and the table also gives them apart. Three units (`kls_tag_hazard_full`, `kls_stash_full` and `kls_dir_decide_full`) have no asynchronous pin, so they have no such check (none in the table). The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
 
-| Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Flow time | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | 39 s | proved |
-| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 47 s | proved, x as don't care |
-| `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 42 s | proved |
-| `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 143 s | proved |
-| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | 53 s | proved |
-| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | 44 s | proved |
-| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | 65 s | proved |
-| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | 83 s | proved, x as don't care |
-| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | 56 s | proved |
-| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | 45 s | proved |
-| `kls_directory_full` (snoop unit) | 12,623 | 21,007 | 22,479 | 0 | 0 | +1414.6 ps | +44.0 ps | +1655.5 ps | +30.2 ps | 190 s | proved, x as don't care |
-| `kls_regs_full` (with the state of eight slices) | 91,729 | 123,257 | 130,867 | 0 | 0 | +1105.1 ps | +55.7 ps | +1814.6 ps | +21.8 ps | 1011 s | proved, x as don't care |
+| Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC | Removal WC | Recovery BC | Removal BC | Flow time | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | +2435.3 ps | +74.6 ps | +2473.9 ps | +61.4 ps | 59 s | proved |
+| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | +2388.1 ps | +33.7 ps | +2453.5 ps | +39.2 ps | 85 s | proved, x as don't care |
+| `kls_err_queue_full` (all error sources) | 2,303 | 3,151 | 3,512 | 0 | 0 | +793.9 ps | +33.1 ps | +2007.6 ps | +35.2 ps | +2444.3 ps | +69.1 ps | +2481.8 ps | +57.0 ps | 79 s | proved |
+| `kls_ingress_full` (with the arbiter) | 35,526 | 43,187 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 366 s | proved in a second run (see below) |
+| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | +2332.7 ps | +79.2 ps | +2422.1 ps | +65.4 ps | 63 s | proved |
+| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 71 s | proved |
+| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | +2203.3 ps | +49.0 ps | +2363.2 ps | +43.5 ps | 98 s | proved |
+| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 108 s | proved, x as don't care |
+| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | none | none | none | none | 79 s | proved |
+| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | none | none | none | none | 62 s | proved |
+| `kls_directory_full` (snoop unit) | 12,625 | 23,119 | 24,601 | 0 | 0 | +1424.8 ps | +72.1 ps | +1674.6 ps | +33.1 ps | +2286.1 ps | +98.5 ps | +2411.9 ps | +55.7 ps | 120 s | proved, x as don't care |
+| `kls_regs_full` (with the state of eight slices) | 91,752 | 125,213 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 480 s | proved, x as don't care |
 
-Every figure was measured by one `make pnr` run of all twelve units on this tree, which passed. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next eight passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
+Every figure was measured by one `make pnr PNR_CORES=4` run of all twelve units on commit 902dd20. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on four cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. In that run the proof of `kls_ingress_full` gave no answer (exit 2), because its wall-clock budget of 900 s ran out with 12 compare points open, so `make pnr` failed. The same job was then run by hand with `tools/equiv_unit.sh` and `EQUIV_BUDGET_S=3600`, and it proved the routed netlist equal to the RTL in about 90 s. The table above was printed by `syn/pnr/report.py` at the end of the run, after that proof.
+
+Units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), because their pins do not fit on the edge of a die sized at 40% utilization.
 
 A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It did not route clean in two attempts (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
 
@@ -168,7 +170,7 @@ The units that are still changing have not been laid out: the tag pipeline and t
 
 ### Gate-level simulation from X
 
-`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 11 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run passed, with 476 cycles checked and 20 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. With reset never asserted, the same testbench fails on every cycle.
+`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` takes its source count and report width from `kls_pkg`. It holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 12 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run on commit d2e86d7 passed, with 478 cycles checked and 21 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. A copy of the testbench that never asserts reset, run by hand on the same netlist, finds `valid_o` or `dropped_o` unknown on all 478 cycles.
 
 ## Known issues
 
@@ -180,7 +182,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it). `top_delete_held_way` deletes the way of a line that a ReadUnique waiting for its CompAck or a WriteBack waiting for its pulled data holds, and measures the same for hits to other sets. The ports do not show whether such a deletion looked the way up before it slept, because a deletion's lookup reports no EvCommit.
-- When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all eleven sources.
+- When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all twelve sources.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
