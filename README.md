@@ -99,7 +99,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,251 of 1,279) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -32.6 ns, 5.47 M cells (897,694 registers), missed (see below) | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -69 ps, total negative slack -36.9 ns, worst recovery slack +3042 ps with ideal reset nets, 5.45 M cells (885,582 registers), missed (see below) | `make synth` |
 | Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
 
 The isolation figure is measured with the same partition contract in both runs. Partition 0 replays the trace from two cores with four reads in flight each, and the other three partitions stream misses and stashes.
@@ -124,24 +124,24 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 
 Beside the streaming partitions the mean time from acceptance to the first data beat splits as follows (alone in parentheses): 1.16 (1.00) cycles in the ingress queue, 1.00 (1.00) in the admission stage, 3.50 (2.46) from admission to the first pipeline pass and 12.54 (12.31) from the first pass to the data.
 
-The full-build figure comes from a run on this tree, with the writeback entries' data in the data buffer. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took about 20 minutes with three threads on a loaded machine. The same build had 5.79 M cells (966,502 registers) and a worst slack of -467 ps before the writeback data moved into the buffer and before the suspect table and the I/O response unit were retimed. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
+The full-build figures come from one `make synth JOBS=4` run on commit 2e3f520, which took about 5 minutes with four threads. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The miss is described in Known issues. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
-| `u_mem_port.u_wb_buffer.state_q` | -112 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_mem_port.u_wb_buffer.addr_q` | -106 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_mem_port.u_wb_buffer.ack_seen_q` | -92 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_mem_port.u_wb_buffer.newer_q` | -42 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_err_queue.slots_q` | -30 ps | `u_err_queue.first_q` |
-| `u_core.u_pool_credit.held_q` | -4 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_core.u_pool_credit.outstanding_q` | -1 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_core.u_pipe.s4_q` | +12 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_core.u_tracker.u_order.retire_part_q` | +81 ps | `u_core.u_tracker.trk_q` |
-| `u_core.u_pipe.u_wb_bound.total_q` | +118 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_err_queue.slots_q` | -69 ps | `u_err_queue.first_q` |
+| `u_core.u_pool_credit.held_q` | +27 ps | `u_core.u_pipe.s4_q` |
+| `u_ingress.out_q` | +43 ps | `u_ingress.u_account.nonempty_q` |
+| `u_mem_port.u_wb_buffer.state_q` | +105 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_tracker.u_wb.copy_idx_q` | +118 ps | `u_data_buf.line_used_q` |
+| `u_mem_port.u_wb_buffer.addr_q` | +119 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.newer_q` | +127 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_pipe.s4_q` | +130 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.ack_seen_q` | +166 ps | `u_core.u_pipe.s4_q` |
+| `u_err_queue.first_q` | +189 ps | `u_err_queue.first_q` |
 
 ## Layout
 
-The block is laid out unit by unit, because both builds are far past 40,000 cells (5.47 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0.
+The block is laid out unit by unit, because both builds are far past 40,000 cells (5.45 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0.
 
 The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The reset input `rst_ni` takes the same delays as the other inputs, because in the slice it is driven by the reset synchronizer, which is a register. Recovery and removal are therefore checked from it at every asynchronous pin of the unit. These checks are part of the setup and hold slacks, and the table also gives them apart. Three units (`kls_tag_hazard_full`, `kls_stash_full` and `kls_dir_decide_full`) have no asynchronous pin, so they have no such check (none in the table). The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
 
@@ -177,7 +177,7 @@ The units that are still changing have not been laid out: the tag pipeline and t
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full build misses 320 MHz before placement by 112 ps (`make synth`, total negative slack -32.6 ns). Two attempts were made on this tree: the suspect table now resolves its three error ports side by side and keeps each entry's expiry in a flag, and the I/O response unit builds its rotating pointer beside its encoders, which took the worst slack from -467 ps to -271 ps and then to -91 ps before the data buffer merge. The worst paths now run from the S3 partition decision (`alloc_part_q`) through the S4 writeback-entry take into the writeback buffer's state, address, ack and age registers and into the pool credit counters, and inside the error queue from its rotating pointer to its slots. Run to run, the same endpoints moved by up to 200 ps as other parts of the slice changed. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
+- The full build misses 320 MHz before placement by 69 ps (`make synth`, total negative slack -36.9 ns). All 1,072 failing endpoints of the slice are bits of the error queue's slots (`slots_q`), and the worst path runs from the queue's rotating pointer (`first_q`) to a slot. The same queue built alone as `kls_err_queue_full` in `make pnr` meets the clock by 139 ps in synthesis and by 793.9 ps at the slow corner after layout (see Layout). The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
