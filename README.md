@@ -160,11 +160,11 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 | `kls_directory_full` (snoop unit) | 12,625 | 23,119 | 24,601 | 0 | 0 | +1424.8 ps | +72.1 ps | +1674.6 ps | +33.1 ps | +2286.1 ps | +98.5 ps | +2411.9 ps | +55.7 ps | 120 s | proved, x as don't care |
 | `kls_regs_full` (with the state of eight slices) | 91,752 | 125,213 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 480 s | proved, x as don't care |
 
-Every figure was measured by one `make pnr PNR_CORES=4` run of all twelve units on commit 902dd20. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on four cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. In that run the proof of `kls_ingress_full` gave no answer (exit 2), because its wall-clock budget of 900 s ran out with 12 compare points open, so `make pnr` failed. The same job was then run by hand with `tools/equiv_unit.sh` and `EQUIV_BUDGET_S=3600`, and it proved the routed netlist equal to the RTL in about 90 s. The table above was printed by `syn/pnr/report.py` at the end of the run, after that proof.
+Every figure was measured by one `make pnr PNR_CORES=4` run of all twelve units on commit 902dd20. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on four cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. In that run the proof of `kls_ingress_full` gave no answer (exit 2), because its wall-clock budget of 900 s ran out with 12 compare points open, so `make pnr` failed. The same job was then run by hand with `tools/equiv_unit.sh` and `EQUIV_BUDGET_S=3600`, and it proved the routed netlist equal to the RTL in about 90 s. `syn/pnr/report.py` read the reports at the end of the run, after that proof, and passed. The cells after synthesis come from each unit's synthesis log.
 
 Units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), because their pins do not fit on the edge of a die sized at 40% utilization.
 
-A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It did not route clean in two attempts (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
+A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It does not route clean (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
 
 The units that are still changing have not been laid out: the tag pipeline and tag decision, the trackers, the memory port, the writeback, line and data buffers, the response and I/O units and the maintenance unit. Neither have the data array with its 256 macros, the slice and the top.
 
@@ -195,7 +195,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,180), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
 - The layout covers twelve units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
-- The sharer pool (`kls_pool_full`, 1,067 cells after synthesis with 16 `fakeregfile_128x64` macros) misses the layout target. The first attempt (40% utilization, 2 um macro halo) left 1,074 router DRC violations, and the second (20%, 6 um) left 594, 487 of them on M4 (245 metal spacing, 134 shorts, 130 end-of-line keep-out, 67 end-of-line spacing, 18 cut spacing and cut shorts). They lie mostly at the macros' pin edges, where every M4 track holds a pin. The extraction then refuses the layout (121 faults), so no routed slack exists. The setup slack after global routing is +1505.0 ps at the slow corner. These figures were measured by `make pnr-unit-kls_pool_full`, which stops before its equivalence check, so the routed netlist of each attempt was proved equal to the RTL by `tools/equiv_unit.sh` run by hand, with the macros compared at their pins. The data array with its 256 macros was not run.
+- The sharer pool (`kls_pool_full`, 1,067 cells after synthesis with 16 `fakeregfile_128x64` macros) misses the layout target. At 20% utilization with a 6 um macro halo (`syn/pnr/config.mk`) the router leaves 594 DRC violations, 487 of them on M4 (245 metal spacing, 134 shorts, 130 end-of-line keep-out, 67 end-of-line spacing, 18 cut spacing and cut shorts). Every one lies within 0.2 um of a macro's pin edge, where every M4 track holds a pin. The extraction then refuses the layout (121 faults), so no routed slack exists. The setup slack after global routing is +1505.0 ps at the slow corner. These figures were measured by `make pnr-unit-kls_pool_full PNR_CORES=4` on commit 0d0c4cf, which stops before its equivalence check, so the routed netlist was proved equal to the RTL by `tools/equiv_unit.sh` run by hand, with the macros compared at their pins. The data array with its 256 macros was not run.
 - Only the error queue runs as a synthesized netlist in the simulator (`make gatesim`), and no synthesized netlist has passed a top-level test.
 - The reference of `kls_suspect_full` for the equivalence checker names one x (at `Index`), so that unit is proved with an x of the RTL allowed to take any value. The source of the x was not traced.
 - The equivalence proofs of `make pnr` let the RTL's registers power up in any state that serves and do not pair the registers one to one. They give no clock-crossing or glitch check, and no synthesis stages are given to the checker as hints.
