@@ -10,7 +10,7 @@ create_clock -name clk_i -period $clock_period $clock_port
 # Every unit input is given the budget of the block's own ports, a fifth of the period for the
 # logic and wiring outside the unit. The earliest arrival is taken as a neighbouring register's
 # clock-to-output time with its local wiring, so the hold check does not assume a zero delay.
-# The reset port is driven by the slice's reset synchronizer, a register, so it takes the same
+# The reset port is driven by the block's reset synchronizer, a register, so it takes the same
 # delays, and the recovery and removal checks at the unit's flops are timed from it.
 set input_max [expr {0.2 * $clock_period}]
 set input_min 60
