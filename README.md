@@ -99,8 +99,8 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,251 of 1,279) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -32.6 ns, 5.47 M cells (897,694 registers), missed (see below) | `make synth` |
-| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +21.8 ps | `make pnr` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -69 ps, total negative slack -36.9 ns, worst recovery slack +3042 ps with ideal reset nets, 5.45 M cells (885,582 registers), missed (see below) | `make synth` |
+| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
 
 The isolation figure is measured on slice 0 with the same partition contract in both runs. Partition 0 replays 2,000 ReadShareds in a fixed order over 512 lines, two in each of 256 sets, from cores 0 and 4. Each core holds at most four reads (a read until its CompAck has left) and four Evicts, and it evicts every line it receives. The trace is run once to warm its lines and is then measured alone and beside the streams. Partitions 1 to 3 keep ReadShareds of fresh lines at the core port, which takes one in every cycle that partition 0 leaves free, and IoWrites of fresh lines that stash into their own partition at the I/O port, which takes one whenever their ready bits allow. The latency is counted from the acceptance of each read of the trace to its data response. `top_isolation` runs a lighter load (streams over both slices held to eight reads per core, and means that include the first reads of each line) and checks the same limits.
 
@@ -135,58 +135,60 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 | Data sent to CompAck (ring delay of one cycle each way) | 7.0 |
 | CompAck to retirement | 2.0 |
 
-The full-build figure comes from a run on this tree, with the writeback entries' data in the data buffer. The slices are kept as modules and built once, and the timing report covers the whole netlist. The run took about 20 minutes with three threads on a loaded machine. The same build had 5.79 M cells (966,502 registers) and a worst slack of -467 ps before the writeback data moved into the buffer and before the suspect table and the I/O response unit were retimed. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
+The full-build figures come from one `make synth JOBS=4` run on commit 2e3f520, which took about 5 minutes with four threads. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The miss is described in Known issues. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
-| `u_mem_port.u_wb_buffer.state_q` | -112 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_mem_port.u_wb_buffer.addr_q` | -106 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_mem_port.u_wb_buffer.ack_seen_q` | -92 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_mem_port.u_wb_buffer.newer_q` | -42 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_err_queue.slots_q` | -30 ps | `u_err_queue.first_q` |
-| `u_core.u_pool_credit.held_q` | -4 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_core.u_pool_credit.outstanding_q` | -1 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_core.u_pipe.s4_q` | +12 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
-| `u_core.u_tracker.u_order.retire_part_q` | +81 ps | `u_core.u_tracker.trk_q` |
-| `u_core.u_pipe.u_wb_bound.total_q` | +118 ps | `u_core.u_pipe.u_decide.u_partition.alloc_part_q` |
+| `u_err_queue.slots_q` | -69 ps | `u_err_queue.first_q` |
+| `u_core.u_pool_credit.held_q` | +27 ps | `u_core.u_pipe.s4_q` |
+| `u_ingress.out_q` | +43 ps | `u_ingress.u_account.nonempty_q` |
+| `u_mem_port.u_wb_buffer.state_q` | +105 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_tracker.u_wb.copy_idx_q` | +118 ps | `u_data_buf.line_used_q` |
+| `u_mem_port.u_wb_buffer.addr_q` | +119 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.newer_q` | +127 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_pipe.s4_q` | +130 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.ack_seen_q` | +166 ps | `u_core.u_pipe.s4_q` |
+| `u_err_queue.first_q` | +189 ps | `u_err_queue.first_q` |
 
 ## Layout
 
-The block is laid out unit by unit, because both builds are far past 40,000 cells (5.47 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on two cores. The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup or hold slack at either corner, or a proof that did not end with exit 0.
+The block is laid out unit by unit, because both builds are far past 40,000 cells (5.45 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0.
 
-The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
+The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The reset input `rst_ni` takes the same delays as the other inputs, because in the block it is driven by the reset synchronizer, which is a register. Recovery and removal are therefore checked from it at every asynchronous pin of the unit. These checks are part of the setup and hold slacks, and the table also gives them apart. Three units (`kls_tag_hazard_full`, `kls_stash_full` and `kls_dir_decide_full`) have no asynchronous pin, so they have no such check (none in the table). The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
 
-| Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Flow time | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | 39 s | proved |
-| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | 47 s | proved, x as don't care |
-| `kls_err_queue_full` (all error sources) | 2,228 | 2,975 | 3,283 | 0 | 0 | +921.4 ps | +34.0 ps | +2064.6 ps | +36.2 ps | 42 s | proved |
-| `kls_ingress_full` (with the arbiter) | 35,464 | 43,634 | 46,832 | 0 | 0 | +1138.3 ps | +46.6 ps | +1696.0 ps | +36.8 ps | 143 s | proved |
-| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | 53 s | proved |
-| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | 44 s | proved |
-| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | 65 s | proved |
-| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | 83 s | proved, x as don't care |
-| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | 56 s | proved |
-| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | 45 s | proved |
-| `kls_directory_full` (snoop unit) | 12,623 | 21,007 | 22,479 | 0 | 0 | +1414.6 ps | +44.0 ps | +1655.5 ps | +30.2 ps | 190 s | proved, x as don't care |
-| `kls_regs_full` (with the state of eight slices) | 91,729 | 123,257 | 130,867 | 0 | 0 | +1105.1 ps | +55.7 ps | +1814.6 ps | +21.8 ps | 1011 s | proved, x as don't care |
+| Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC | Removal WC | Recovery BC | Removal BC | Flow time | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | +2435.3 ps | +74.6 ps | +2473.9 ps | +61.4 ps | 59 s | proved |
+| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | +2388.1 ps | +33.7 ps | +2453.5 ps | +39.2 ps | 85 s | proved, x as don't care |
+| `kls_err_queue_full` (all error sources) | 2,303 | 3,151 | 3,512 | 0 | 0 | +793.9 ps | +33.1 ps | +2007.6 ps | +35.2 ps | +2444.3 ps | +69.1 ps | +2481.8 ps | +57.0 ps | 79 s | proved |
+| `kls_ingress_full` (with the arbiter) | 35,526 | 43,187 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 366 s | proved in a second run (see below) |
+| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | +2332.7 ps | +79.2 ps | +2422.1 ps | +65.4 ps | 63 s | proved |
+| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 71 s | proved |
+| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | +2203.3 ps | +49.0 ps | +2363.2 ps | +43.5 ps | 98 s | proved |
+| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 108 s | proved, x as don't care |
+| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | none | none | none | none | 79 s | proved |
+| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | none | none | none | none | 62 s | proved |
+| `kls_directory_full` (snoop unit) | 12,625 | 23,119 | 24,601 | 0 | 0 | +1424.8 ps | +72.1 ps | +1674.6 ps | +33.1 ps | +2286.1 ps | +98.5 ps | +2411.9 ps | +55.7 ps | 120 s | proved, x as don't care |
+| `kls_regs_full` (with the state of eight slices) | 91,752 | 125,213 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 480 s | proved, x as don't care |
 
-Every figure was measured by one `make pnr` run of all twelve units on this tree, which passed. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on a shared, loaded machine. The first four units passed in their second attempts. In the first, every port had a maximum delay of 30% of the period, and the ingress missed the clock in synthesis by 140 ps (from `io_req_i` into `io_slot_q`), so the ports now have the block's own port budget from `syn/kls_llc.sdc`. The next eight passed in their first attempts, except the stash decision. Its 1,902 port bits did not fit on the edge of a die sized for 63 um² of cells at 40% utilization, so units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), which the second attempt used.
+Every figure was measured by one `make pnr PNR_CORES=4` run of all twelve units on commit 902dd20. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on four cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. In that run the proof of `kls_ingress_full` gave no answer (exit 2), because its wall-clock budget of 900 s ran out with 12 compare points open, so `make pnr` failed. The same job was then run by hand with `tools/equiv_unit.sh` and `EQUIV_BUDGET_S=3600`, and it proved the routed netlist equal to the RTL in about 90 s. `syn/pnr/report.py` read the reports at the end of the run, after that proof, and passed. The cells after synthesis come from each unit's synthesis log.
 
-A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It did not route clean in two attempts (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
+Units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), because their pins do not fit on the edge of a die sized at 40% utilization.
+
+A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It does not route clean (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
 
 The units that are still changing have not been laid out: the tag pipeline and tag decision, the trackers, the memory port, the writeback, line and data buffers, the response and I/O units and the maintenance unit. Neither have the data array with its 256 macros, the slice and the top.
 
 ### Gate-level simulation from X
 
-`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 11 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run passed, with 476 cycles checked and 20 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. With reset never asserted, the same testbench fails on every cycle.
+`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` takes its source count and report width from `kls_pkg`. It holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 12 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run on commit d2e86d7 passed, with 478 cycles checked and 21 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. A copy of the testbench that never asserts reset, run by hand on the same netlist, finds `valid_o` or `dropped_o` unknown on all 478 cycles.
 
 ## Known issues
 
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full build misses 320 MHz before placement by 112 ps (`make synth`, total negative slack -32.6 ns). Two attempts were made on this tree: the suspect table now resolves its three error ports side by side and keeps each entry's expiry in a flag, and the I/O response unit builds its rotating pointer beside its encoders, which took the worst slack from -467 ps to -271 ps and then to -91 ps before the data buffer merge. The worst paths now run from the S3 partition decision (`alloc_part_q`) through the S4 writeback-entry take into the writeback buffer's state, address, ack and age registers and into the pool credit counters, and inside the error queue from its rotating pointer to its slots. Run to run, the same endpoints moved by up to 200 ps as other parts of the slice changed. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
+- The full build misses 320 MHz before placement by 69 ps (`make synth`, total negative slack -36.9 ns). All 1,072 failing endpoints of the slice are bits of the error queue's slots (`slots_q`), and the worst path runs from the queue's rotating pointer (`first_q`) to a slot. The same queue built alone as `kls_err_queue_full` in `make pnr` meets the clock by 139 ps in synthesis and by 793.9 ps at the slow corner after layout (see Layout). The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
 - The pass picker of `kls_tracker_order` shares the tag pipeline by partition weight with three groups of age picks side by side and one select at the end. No build was synthesized with it, so its timing at 320 MHz is not measured, and the formal proof of the tracker age order leaves the partitions and weights at zero.
 - The isolation target is met only with a contract that gives the replaying partition room beyond its own load. Run as `top_isolation_full_rate` in a copy of this tree with `REPLAY_WEIGHT` set to 4, the mean slice latency rose by 27.0% (5.53 cycles from admission to the first pass, against 3.26 alone), because 4 of 7 passes at weights 4:1:1:1 is, by reasoning, close to the share that the trace takes alone (4,000 requests in 7,252 cycles). With 8 reserved trackers and entries at weight 4 (and streaming maxima of 13 trackers and 18 entries) it rose by 94.0%, most of it from acceptance to grant (10.54 cycles against 1.00 alone).
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
@@ -195,7 +197,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A background eviction whose tag read already finds its way invalid or uncorrectable starts nothing, and a later miss of the partition offers the set again. This needs a request that drops the line in the few cycles between the miss and the tag read. It was found by reasoning, and no test reaches it. Once the line has gone to the maintenance tracker, a line that leaves the way makes the sequencer read the set again and evict the next such way.
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it). `top_delete_held_way` deletes the way of a line that a ReadUnique waiting for its CompAck or a WriteBack waiting for its pulled data holds, and measures the same for hits to other sets. The ports do not show whether such a deletion looked the way up before it slept, because a deletion's lookup reports no EvCommit.
-- When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all eleven sources.
+- When the suspect table drops two or three reports in one cycle, only the first is logged as `ErrSuspectFull`, as specified, and the others are counted in `SLICE_SUSPECT_OVERFLOW` alone, so neither the error log nor `SLICE_ERR_DROPPED` accounts for them. In the flood of `top_review3_errors` two of twelve `ErrSuspectFull` reach the event port, and the test cannot tell whether the other ten are counted in `SLICE_ERR_DROPPED`, because the other units' offered counts are not exact there. The unit testbench `chan_err_queue` checks the queue's drop count of every cycle against its model with all twelve sources.
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
@@ -208,7 +210,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,180), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
 - The layout covers twelve units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
-- The sharer pool (`kls_pool_full`, 1,067 cells after synthesis with 16 `fakeregfile_128x64` macros) misses the layout target. The first attempt (40% utilization, 2 um macro halo) left 1,074 router DRC violations, and the second (20%, 6 um) left 594, 487 of them on M4 (245 metal spacing, 134 shorts, 130 end-of-line keep-out, 67 end-of-line spacing, 18 cut spacing and cut shorts). They lie mostly at the macros' pin edges, where every M4 track holds a pin. The extraction then refuses the layout (121 faults), so no routed slack exists. The setup slack after global routing is +1505.0 ps at the slow corner. These figures were measured by `make pnr-unit-kls_pool_full`, which stops before its equivalence check, so the routed netlist of each attempt was proved equal to the RTL by `tools/equiv_unit.sh` run by hand, with the macros compared at their pins. The data array with its 256 macros was not run.
+- The sharer pool (`kls_pool_full`, 1,067 cells after synthesis with 16 `fakeregfile_128x64` macros) misses the layout target. At 20% utilization with a 6 um macro halo (`syn/pnr/config.mk`) the router leaves 594 DRC violations, 487 of them on M4 (245 metal spacing, 134 shorts, 130 end-of-line keep-out, 67 end-of-line spacing, 18 cut spacing and cut shorts). Every one lies within 0.2 um of a macro's pin edge, where every M4 track holds a pin. The extraction then refuses the layout (121 faults), so no routed slack exists. The setup slack after global routing is +1505.0 ps at the slow corner. These figures were measured by `make pnr-unit-kls_pool_full PNR_CORES=4` on commit 0d0c4cf, which stops before its equivalence check, so the routed netlist was proved equal to the RTL by `tools/equiv_unit.sh` run by hand, with the macros compared at their pins. The data array with its 256 macros was not run.
 - Only the error queue runs as a synthesized netlist in the simulator (`make gatesim`), and no synthesized netlist has passed a top-level test.
 - The reference of `kls_suspect_full` for the equivalence checker names one x (at `Index`), so that unit is proved with an x of the RTL allowed to take any value. The source of the x was not traced.
 - The equivalence proofs of `make pnr` let the RTL's registers power up in any state that serves and do not pair the registers one to one. They give no clock-crossing or glitch check, and no synthesis stages are given to the checker as hints.
