@@ -300,9 +300,9 @@ An uncorrectable tag entry reads as invalid and is excluded from allocation from
 
 A tracker that holds the way keeps the state that its last pass left in the entry (dirty, stash and poison bits, partition and directory), which every lookup, fill and completion reports to it. Its next completion pass rebuilds the entry from that record and its line address instead of the zeroed read, and writes it back with good check bits even when the pass changes nothing. At S4 the isolating pass names the set and way to the trackers, and the tracker that holds it, or the one that retires in that cycle, sets its pending bit and notes the way. A retired tracker keeps its line, way and record, and while its pending bit is set it is not offered to the ingress. ``kls_maint`` takes the lowest retired tracker with a pending bit, clears the bit and keeps the slot (``keep_valid_o``) until that deletion ends. The deletion's map pass (marked ``isolated``) finds the way unheld and uncorrectable, and the holder compare names the retired tracker. The maintenance tracker takes its record at admission, and its lookup rebuilds the entry from it, writes it with good check bits and an EvCommit, and evicts it as usual. A deletion that finds the entry already written back by the holder's completion deletes that line as any other, and one that finds it invalid reports EvDeleted at once. When no record matches, a last map pass (marked ``discard``) zeroes the entry and reports EvDeleted. A deletion of any source that waits for a holder with a pending bit takes the record as the holder retires, as before, and clears the bit. A pool vector is not read for a rebuilt entry, so the pass treats it as naming every core and reports no pool error. When no tracker holds the way, the occupancy count and any pool entry of the lost line are left as they are. An uncorrectable map row counts every way of its set as deleted until a delete or restore command writes the row again.
 
-Eleven sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool, the suspect table, which reports its drops, and the maintenance sequencer, which reports the deletions of the suspect table. Their order is that of ``err_source_e`` in ``kls_pkg``, whose last member sizes the queue, and ``kls_slice`` places each report at its source's index, so you add a source by naming it in the enumeration and driving its index. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops three.
+Twelve sources report errors: the tag and data checks of the pipeline, the core write-data check of the trackers, the I/O write-data check of ``kls_io_wdata``, the ack check of the trackers, the directory, the memory port, the ingress, the sharer pool, the suspect table, which reports its drops, the maintenance sequencer, which reports the deletions of the suspect table, and the data buffer. Their order is that of ``err_source_e`` in ``kls_pkg``, whose last member sizes the queue, and ``kls_slice`` places each report at its source's index, so you add a source by naming it in the enumeration and driving its index. Their reports meet in ``kls_err_queue``, a flip-flop queue of eight entries with one write port per source. The reports are first registered, because the data error comes late from the data array's decoders. In the next cycle the free slots are handed out in rotating order. Each held report is ranked by the held reports ahead of it in the rotation, which starts at the source held in ``first_q``, and it is taken when its rank is below the free slots. The taken reports are then written at the write pointer plus the number of taken reports of lower sources, so they keep the source order inside the queue. The head leaves in every cycle, so its slot counts as free. In a cycle with drops, ``first_q`` moves to the source after the last one taken, so under a flood every source has its reports queued in turn. Reports that find no slot are counted, and the count of each cycle goes to ``kls_regs``, which adds it to the slice's saturating ``SLICE_ERR_DROPPED`` count. Because there are more sources than slots, an empty queue that receives a report from every source in one cycle takes eight and drops four.
 
-``ErrSuspectFull`` comes straight from the registered ``overflow_o`` of ``kls_suspect``, which is high for one cycle after each cycle with drops, so the table offers one report per such cycle and holds none back. A report that finds no slot is counted in ``SLICE_ERR_DROPPED`` as any other. ``ErrSuspectDelete`` is the last source. A deletion that ``kls_maint`` took from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
+``ErrSuspectFull`` comes straight from the registered ``overflow_o`` of ``kls_suspect``, which is high for one cycle after each cycle with drops, so the table offers one report per such cycle and holds none back. A report that finds no slot is counted in ``SLICE_ERR_DROPPED`` as any other. ``ErrSuspectDelete`` comes from the sequencer. A deletion that ``kls_maint`` took from the suspect table reports its set and way in the cycle after the deletion completes, which is after its EvDeleted. The report then takes the usual two cycles through the queue.
 
 Suspect table
 -------------
