@@ -164,8 +164,11 @@ class SliceMemory:
         self.write_if.aw_channel.queue_occupancy_limit = count
         self.env.log.info("slice %d memory: takes up to %d write addresses ahead of their data", self.slice, count)
 
-    def inject_read_error(self, line, beats):
+    def inject_read_error(self, line, beats, keep=False):
+        """Fail these beats of the next read of a line, or with keep of every read until the line is written."""
         self.read_errors[line] = set(beats)
+        if keep:
+            self.stored_poison[line] = self.stored_poison.get(line, 0) | sum(1 << beat for beat in beats)
 
     def take_read_errors(self, line):
         """Beats of a read that get an error response: injected ones and those written poisoned."""

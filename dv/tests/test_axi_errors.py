@@ -61,8 +61,9 @@ async def error_trial(env, monitor, trial, delay):
 
     # Let both reads fall due behind the held R channel
     memory.hold("r")
+    # Keep the beat bad in memory, because a read served with no_alloc leaves the line's newest value poisoned
     for line in (first, second):
-        memory.inject_read_error(line, {ERROR_BEAT})
+        memory.inject_read_error(line, {ERROR_BEAT}, keep=True)
         env.expected_poison[line] = 1 << ERROR_BEAT
     arrived = len(memory.arrived)
     reads = [env.request(2, RS, first), env.request(3, RS, second)]
