@@ -350,9 +350,8 @@ module tb_maint;
     endcase
   endtask
 
-  // Admit the deletion's line to the modelled tracker and retire it, flushed or not
-  task automatic admit_and_retire(kls_pkg::maint_cmd_t command, line_addr_t line, part_t part,
-                                  bit flush);
+  // Wait up to 20 cycles for an admission
+  task automatic wait_admission();
     int unsigned waited;
     waited = 0;
     #1;
@@ -361,6 +360,12 @@ module tb_maint;
       #1;
       waited++;
     end
+  endtask
+
+  // Admit the deletion's line to the modelled tracker and retire it, flushed or not
+  task automatic admit_and_retire(kls_pkg::maint_cmd_t command, line_addr_t line, part_t part,
+                                  bit flush);
+    wait_admission();
     check(
         admit_valid && admit_addr == line && admit_way == way_t'(command.way) &&
               admit_part == part && !admit_evict,
@@ -628,14 +633,7 @@ module tb_maint;
 
   // Wait for the eviction's admission and check its line, way and partition
   task automatic expect_evict_admission(way_t way, line_addr_t line, part_t part);
-    int unsigned waited;
-    waited = 0;
-    #1;
-    while (!admit_valid && waited < 20) begin
-      @(negedge clk);
-      #1;
-      waited++;
-    end
+    wait_admission();
     check(
         admit_valid && admit_evict && admit_way == way && admit_addr == line && admit_part == part,
         $sformatf(
