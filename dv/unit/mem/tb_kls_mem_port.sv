@@ -542,6 +542,7 @@ module tb;
   int unsigned                 read_errors_injected;
   int unsigned                 write_errors_reported;
   int unsigned                 read_errors_reported;
+  int unsigned                 errors_before         [           4];
   int unsigned                 aw_count;
   int unsigned                 w_beat_count;
   int unsigned                 ar_count;
@@ -1502,6 +1503,41 @@ module tb;
           ));
   endfunction
 
+  // Hold R and B with interleaved R bursts, and count bus errors from here
+  function automatic void hold_error_responses();
+    hold_b = 1'b1;
+    hold_r = 1'b1;
+    r_interleave = 1'b1;
+    errors_before = '{
+        write_errors_injected,
+        read_errors_injected,
+        write_errors_reported,
+        read_errors_reported
+    };
+  endfunction
+
+  // Release R, then B after a gap, and check that every injected error was reported
+  task automatic release_error_responses(string phase, int gap, int limit, int unsigned writes,
+                                         int unsigned reads);
+    hold_r = 1'b0;
+    run(gap);
+    hold_b = 1'b0;
+    drain(phase, limit);
+    r_interleave = 1'b0;
+    check(
+        write_errors_injected - errors_before[0] == writes &&
+          read_errors_injected - errors_before[1] == reads &&
+          write_errors_reported - errors_before[2] == writes &&
+          read_errors_reported - errors_before[3] == reads,
+        $sformatf(
+        "%0d write and %0d read errors reported, %0d and %0d injected",
+        write_errors_reported - errors_before[2],
+        read_errors_reported - errors_before[3],
+        writes,
+        reads
+        ));
+  endtask
+
   function automatic void set_memory(int unsigned ar_percent, int unsigned aw_percent,
                                      int unsigned w_percent, int read_min, int read_max,
                                      int write_min, int write_max);
@@ -1517,7 +1553,6 @@ module tb;
   initial begin
     int unsigned seed;
     int unsigned baseline;
-    int unsigned errors_before[4];
     int unsigned count;
     line_addr_t  line;
     plan_t       plan;
@@ -1737,15 +1772,7 @@ module tb;
     // Report two failed bursts that end in consecutive cycles, the first beside an error B
     $display("tb_kls_mem_port: read errors beside a write error");
     set_memory(100, 100, 100, 4, 12, 2, 8);
-    hold_b = 1'b1;
-    hold_r = 1'b1;
-    r_interleave = 1'b1;
-    errors_before = '{
-        write_errors_injected,
-        read_errors_injected,
-        write_errors_reported,
-        read_errors_reported
-    };
+    hold_error_responses();
     line = random_addr();
     bad_write[line] = 1'b1;
     push_plan(new_plan(1'b1, line));
@@ -1755,31 +1782,11 @@ module tb;
       read_requests.push_back(line);
     end
     wait_memory_due("read errors beside a write error", 2, 1, 400);
-    hold_r = 1'b0;
-    run(Beats * 2 - 2);
-    hold_b = 1'b0;
-    drain("read errors beside a write error", 2000);
-    r_interleave = 1'b0;
-    check(
-        write_errors_injected - errors_before[0] == 1 && read_errors_injected - errors_before[1] == 2 &&
-          write_errors_reported - errors_before[2] == 1 && read_errors_reported - errors_before[3] == 2,
-        $sformatf(
-        "%0d write and %0d read errors reported, 1 and 2 injected",
-        write_errors_reported - errors_before[2],
-        read_errors_reported - errors_before[3]
-        ));
+    release_error_responses("read errors beside a write error", Beats * 2 - 2, 2000, 1, 2);
 
     // Report failed bursts that all end during a run of error B responses
     $display("tb_kls_mem_port: read errors during a run of write errors");
-    hold_b = 1'b1;
-    hold_r = 1'b1;
-    r_interleave = 1'b1;
-    errors_before = '{
-        write_errors_injected,
-        read_errors_injected,
-        write_errors_reported,
-        read_errors_reported
-    };
+    hold_error_responses();
     for (int index = 0; index < 20; index++) begin
       line = random_addr();
       bad_write[line] = 1'b1;
@@ -1791,21 +1798,7 @@ module tb;
       read_requests.push_back(line);
     end
     wait_memory_due("read errors during write errors", 12, 20, 2000);
-    hold_r = 1'b0;
-    run(30);
-    hold_b = 1'b0;
-    drain("read errors during write errors", 4000);
-    r_interleave = 1'b0;
-    check(
-        write_errors_injected - errors_before[0] == 20 &&
-          read_errors_injected - errors_before[1] == 12 &&
-          write_errors_reported - errors_before[2] == 20 &&
-          read_errors_reported - errors_before[3] == 12,
-        $sformatf(
-        "%0d write and %0d read errors reported, 20 and 12 injected",
-        write_errors_reported - errors_before[2],
-        read_errors_reported - errors_before[3]
-        ));
+    release_error_responses("read errors during write errors", 30, 4000, 20, 12);
 
     // Two writes of one line: the second waits for the first B, compares see the newer entry
     $display("tb_kls_mem_port: one line written twice");
