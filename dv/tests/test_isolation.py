@@ -60,17 +60,18 @@ def trace_order():
 class Replay:
     """Reads the trace in order, each line always from the same core, a few reads in flight per core."""
 
-    def __init__(self, env, lines, order):
+    def __init__(self, env, lines, order, cores=TRACE_CORES):
         self.env = env
-        self.pending = {core: [] for core in TRACE_CORES}
+        self.cores = cores
+        self.pending = {core: [] for core in cores}
         for index in order:
-            self.pending[TRACE_CORES[index % len(TRACE_CORES)]].append(lines[index])
+            self.pending[cores[index % len(cores)]].append(lines[index])
         self.txns = []
         env.cycle_hooks.append(self.step)
 
     def step(self):
         env = self.env
-        for core in TRACE_CORES:
+        for core in self.cores:
             model = env.cores[core]
             for line in [line for line, entry in model.lines.items()
                          if entry[0] in (SHARED, EXCLUSIVE) and line not in model.by_line]:

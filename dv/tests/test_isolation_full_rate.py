@@ -12,6 +12,7 @@ from env import Env, EventKind, line_in  # noqa: E402
 from env.build import INGRESS_ENTRIES, TRACKERS, TXN_IDS, CoreOp, ReqOp  # noqa: E402
 from env.core import EXCLUSIVE, SHARED  # noqa: E402
 from env.port import value  # noqa: E402
+from test_isolation import Replay  # noqa: E402
 
 RS = CoreOp.READ_SHARED
 SLICE = 0
@@ -66,20 +67,12 @@ def trace_order():
     return [rng.randrange(TRACE_SETS * TRACE_LINES_PER_SET) for _ in range(TRACE_LENGTH)]
 
 
-class Replay:
+class EvictingReplay(Replay):
     """Reads the trace in order, each line from its own core, and evicts every line it receives."""
-
-    def __init__(self, env, lines, order):
-        self.env = env
-        self.pending = {core: [] for core in TRACE_CORES}
-        for index in order:
-            self.pending[TRACE_CORES[index % len(TRACE_CORES)]].append(lines[index])
-        self.txns = []
-        env.cycle_hooks.append(self.step)
 
     def step(self):
         env = self.env
-        for core in TRACE_CORES:
+        for core in self.cores:
             model = env.cores[core]
 
             # Evict what has arrived, four Evicts at a time
@@ -99,10 +92,7 @@ class Replay:
 
     def done(self):
         return (not any(self.pending.values()) and all(txn.done.is_set() for txn in self.txns)
-                and not any(self.env.cores[core].txns for core in TRACE_CORES))
-
-    def stop(self):
-        self.env.cycle_hooks.remove(self.step)
+                and not any(self.env.cores[core].txns for core in self.cores))
 
 
 class Streams:
@@ -269,7 +259,7 @@ async def replay(env, lines, label):
     env.log.info("replaying %d reads of partition 0 (%s)", TRACE_LENGTH, label)
     before = await hit_counts(env)
     stages = Stages(env)
-    trace = Replay(env, lines, trace_order())
+    trace = EvictingReplay(env, lines, trace_order(), TRACE_CORES)
     start = env.cycle
     await env.until(trace.done, 100000, f"the {label} replay")
     trace.stop()
