@@ -1503,6 +1503,18 @@ module tb;
           ));
   endfunction
 
+  // Hold reset for three cycles with error R and B offered, and check that none is taken
+  task automatic hold_reset(string phase);
+    offer_error_responses();
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check(!axi_r_ready && !axi_b_ready, $sformatf("RREADY or BREADY high in %s", phase));
+      check_nothing_taken(phase);
+    end
+    rst_n = 1'b1;
+  endtask
+
   // Hold R and B with interleaved R bursts, and count bus errors from here
   function automatic void hold_error_responses();
     hold_b = 1'b1;
@@ -1635,14 +1647,7 @@ module tb;
 
     // Keep RREADY and BREADY low in power-up reset, with R and B offered past its release
     $display("tb_kls_mem_port: power-up reset");
-    offer_error_responses();
-    rst_n = 1'b0;
-    repeat (3) begin
-      @(negedge clk);
-      check(!axi_r_ready && !axi_b_ready, "RREADY or BREADY high in power-up reset");
-      check_nothing_taken("power-up reset");
-    end
-    rst_n = 1'b1;
+    hold_reset("power-up reset");
 
     // Reads with interleaved beats and random latency
     $display("tb_kls_mem_port: reads");
@@ -1974,14 +1979,7 @@ module tb;
     axi_ar_ready = 1'b0;
     axi_aw_ready = 1'b0;
     axi_w_ready  = 1'b0;
-    offer_error_responses();
-    rst_n = 1'b0;
-    repeat (3) begin
-      @(negedge clk);
-      check(!axi_r_ready && !axi_b_ready, "RREADY or BREADY high in reset");
-      check_nothing_taken("reset");
-    end
-    rst_n = 1'b1;
+    hold_reset("reset");
     @(negedge clk);
     axi_r_valid = 1'b0;
     axi_b_valid = 1'b0;
