@@ -1515,8 +1515,10 @@ module tb;
     rst_n = 1'b1;
   endtask
 
-  // Hold R and B with interleaved R bursts, and count bus errors from here
-  function automatic void hold_error_responses();
+  // Hold R and B with interleaved R bursts, count bus errors from here and queue failing bursts
+  function automatic void hold_error_responses(int unsigned writes, int unsigned reads,
+                                               logic [Beats-1:0] bad_beats);
+    line_addr_t line;
     hold_b = 1'b1;
     hold_r = 1'b1;
     r_interleave = 1'b1;
@@ -1526,6 +1528,16 @@ module tb;
         write_errors_reported,
         read_errors_reported
     };
+    for (int index = 0; index < writes; index++) begin
+      line = random_addr();
+      bad_write[line] = 1'b1;
+      push_plan(new_plan(1'b1, line));
+    end
+    for (int index = 0; index < reads; index++) begin
+      line = random_addr();
+      bad_read[line] = bad_beats;
+      read_requests.push_back(line);
+    end
   endfunction
 
   // Release R, then B after a gap, and check that every injected error was reported
@@ -1777,31 +1789,13 @@ module tb;
     // Report two failed bursts that end in consecutive cycles, the first beside an error B
     $display("tb_kls_mem_port: read errors beside a write error");
     set_memory(100, 100, 100, 4, 12, 2, 8);
-    hold_error_responses();
-    line = random_addr();
-    bad_write[line] = 1'b1;
-    push_plan(new_plan(1'b1, line));
-    for (int index = 0; index < 2; index++) begin
-      line = random_addr();
-      bad_read[line] = 4'b0010;
-      read_requests.push_back(line);
-    end
+    hold_error_responses(1, 2, 4'b0010);
     wait_memory_due("read errors beside a write error", 2, 1, 400);
     release_error_responses("read errors beside a write error", Beats * 2 - 2, 2000, 1, 2);
 
     // Report failed bursts that all end during a run of error B responses
     $display("tb_kls_mem_port: read errors during a run of write errors");
-    hold_error_responses();
-    for (int index = 0; index < 20; index++) begin
-      line = random_addr();
-      bad_write[line] = 1'b1;
-      push_plan(new_plan(1'b1, line));
-    end
-    for (int index = 0; index < 12; index++) begin
-      line = random_addr();
-      bad_read[line] = 4'b1000;
-      read_requests.push_back(line);
-    end
+    hold_error_responses(20, 12, 4'b1000);
     wait_memory_due("read errors during write errors", 12, 20, 2000);
     release_error_responses("read errors during write errors", 30, 4000, 20, 12);
 
