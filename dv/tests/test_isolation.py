@@ -86,6 +86,12 @@ class Replay:
     def stop(self):
         self.env.cycle_hooks.remove(self.step)
 
+    def answered(self):
+        """Slice latency and port transfer of every data response to the replay's reads."""
+        mine = {id(txn) for txn in self.txns}
+        return [(latency, port_txn) for part, latency, port_txn in self.env.latencies
+                if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
+
 
 class Phases:
     """Splits the slice latency of partition 0's reads at their grant, admission and first pass."""
@@ -176,9 +182,7 @@ async def measure(env, first_set, label):
     after = await hit_counts(env)
     hits = after[0] - before[0]
     misses = after[1] - before[1]
-    mine = {id(txn) for txn in replay.txns}
-    answered = [(latency, port_txn) for part, latency, port_txn in env.latencies
-                if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
+    answered = replay.answered()
     latencies = [latency for latency, _ in answered]
     env.check(hits + misses == TRACE_LENGTH, f"{label}: HITS and MISSES of partition 0 rose by {hits} and "
                                              f"{misses}, the trace has {TRACE_LENGTH} reads")

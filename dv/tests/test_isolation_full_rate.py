@@ -267,9 +267,7 @@ async def replay(env, lines, label):
     after = await hit_counts(env)
     hits = after[0] - before[0]
     misses = after[1] - before[1]
-    mine = {id(txn) for txn in trace.txns}
-    answered = [(latency, port_txn) for part, latency, port_txn in env.latencies
-                if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
+    answered = trace.answered()
     env.check(hits + misses == TRACE_LENGTH, f"{label}: HITS and MISSES of partition 0 rose by {hits} and "
                                              f"{misses}, the trace has {TRACE_LENGTH} reads")
     env.check(len(answered) == TRACE_LENGTH, f"{label}: {len(answered)} data responses for {TRACE_LENGTH} reads")
