@@ -47,6 +47,24 @@ def stash_hints(env, line):
     return [snoop for snoop in env.snoops(line) if snoop.opcode == SnpOp.STASH_HINT]
 
 
+def random_io(env, lines, write_share, hint_share):
+    """Cycle hook that keeps up to 12 random IoWrites and IoReads of the lines open on each slice."""
+    def io_traffic():
+        if env.in_reset:
+            return
+        for port in env.io.ports:
+            if len(port.queue) + len(port.open) < 12 and env.rng.random() < 0.5:
+                line = env.rng.choice([line for line in lines if slice_of(line) == port.index])
+                source = env.rng.randrange(PARTITIONS)
+                if env.rng.random() < write_share:
+                    target = env.rng.randrange(PARTITIONS)
+                    core = env.rng.randrange(8) if env.rng.random() < hint_share else None
+                    env.io.write(line, source=source, target=target, target_core=core)
+                else:
+                    env.io.read(line, source=source)
+    return io_traffic
+
+
 async def counters(env, slice_index, part):
     stashes = await env.regs.counter(slice_index, part, "stashes")
     memory = await env.regs.counter(slice_index, part, "stash_memory")
@@ -451,20 +469,8 @@ async def random_core_and_io(dut):
     env.io.report_every = 100
     env.traffic = Traffic(lines, activity=0.25)
 
-    def io_traffic():
-        if env.in_reset:
-            return
-        for port in env.io.ports:
-            if len(port.queue) + len(port.open) < 12 and env.rng.random() < 0.5:
-                line = env.rng.choice([line for line in lines if slice_of(line) == port.index])
-                source = env.rng.randrange(PARTITIONS)
-                if env.rng.random() < 0.65:
-                    target = env.rng.randrange(PARTITIONS)
-                    core = env.rng.randrange(8) if env.rng.random() < 0.5 else None
-                    env.io.write(line, source=source, target=target, target_core=core)
-                else:
-                    env.io.read(line, source=source)
-
+    # Send stashes, some with a hint, and reads
+    io_traffic = random_io(env, lines, write_share=0.65, hint_share=0.5)
     env.cycle_hooks.append(io_traffic)
     await env.cycles(5000)
     env.cycle_hooks.remove(io_traffic)

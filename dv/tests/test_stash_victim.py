@@ -7,10 +7,11 @@ import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from env import PARTITIONS, Ack, CoreOp, Env, SnpOp, Traffic, line_in, slice_of  # noqa: E402
+from env import PARTITIONS, Ack, CoreOp, Env, SnpOp, Traffic, line_in  # noqa: E402
 from env.build import IoOp  # noqa: E402
 from env.port import Message  # noqa: E402
 from env.streams import Stream  # noqa: E402
+from test_io import random_io  # noqa: E402
 
 RS = CoreOp.READ_SHARED
 RU = CoreOp.READ_UNIQUE
@@ -196,20 +197,7 @@ async def random_stash_heavy(dut, seed, name):
     env.traffic = Traffic(lines, activity=0.3, store=0.3, release=0.05, upgrade=0.1, unique=0.6, write_back=False)
 
     # Send hinted stashes, a few plain ones and reads
-    def io_traffic():
-        if env.in_reset:
-            return
-        for port in env.io.ports:
-            if len(port.queue) + len(port.open) < 12 and env.rng.random() < 0.5:
-                line = env.rng.choice([line for line in lines if slice_of(line) == port.index])
-                source = env.rng.randrange(PARTITIONS)
-                if env.rng.random() < 0.85:
-                    target = env.rng.randrange(PARTITIONS)
-                    core = env.rng.randrange(8) if env.rng.random() < 0.85 else None
-                    env.io.write(line, source=source, target=target, target_core=core)
-                else:
-                    env.io.read(line, source=source)
-
+    io_traffic = random_io(env, lines, write_share=0.85, hint_share=0.85)
     env.cycle_hooks.append(io_traffic)
     await env.cycles(8000)
     env.cycle_hooks.remove(io_traffic)
