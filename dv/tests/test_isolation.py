@@ -60,17 +60,18 @@ def trace_order():
 class Replay:
     """Reads the trace in order, each line always from the same core, a few reads in flight per core."""
 
-    def __init__(self, env, lines, order):
+    def __init__(self, env, lines, order, cores=TRACE_CORES):
         self.env = env
-        self.pending = {core: [] for core in TRACE_CORES}
+        self.cores = cores
+        self.pending = {core: [] for core in cores}
         for index in order:
-            self.pending[TRACE_CORES[index % len(TRACE_CORES)]].append(lines[index])
+            self.pending[cores[index % len(cores)]].append(lines[index])
         self.txns = []
         env.cycle_hooks.append(self.step)
 
     def step(self):
         env = self.env
-        for core in TRACE_CORES:
+        for core in self.cores:
             model = env.cores[core]
             for line in [line for line, entry in model.lines.items()
                          if entry[0] in (SHARED, EXCLUSIVE) and line not in model.by_line]:
@@ -84,6 +85,12 @@ class Replay:
 
     def stop(self):
         self.env.cycle_hooks.remove(self.step)
+
+    def answered(self):
+        """Slice latency and port transfer of every data response to the replay's reads."""
+        mine = {id(txn) for txn in self.txns}
+        return [(latency, port_txn) for part, latency, port_txn in self.env.latencies
+                if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
 
 
 class Phases:
@@ -175,9 +182,7 @@ async def measure(env, first_set, label):
     after = await hit_counts(env)
     hits = after[0] - before[0]
     misses = after[1] - before[1]
-    mine = {id(txn) for txn in replay.txns}
-    answered = [(latency, port_txn) for part, latency, port_txn in env.latencies
-                if part == 0 and port_txn.txn is not None and id(port_txn.txn) in mine]
+    answered = replay.answered()
     latencies = [latency for latency, _ in answered]
     env.check(hits + misses == TRACE_LENGTH, f"{label}: HITS and MISSES of partition 0 rose by {hits} and "
                                              f"{misses}, the trace has {TRACE_LENGTH} reads")

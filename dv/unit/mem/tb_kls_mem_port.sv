@@ -542,6 +542,7 @@ module tb;
   int unsigned                 read_errors_injected;
   int unsigned                 write_errors_reported;
   int unsigned                 read_errors_reported;
+  int unsigned                 errors_before         [           4];
   int unsigned                 aw_count;
   int unsigned                 w_beat_count;
   int unsigned                 ar_count;
@@ -1502,6 +1503,65 @@ module tb;
           ));
   endfunction
 
+  // Hold reset for three cycles with error R and B offered, and check that none is taken
+  task automatic hold_reset(string phase);
+    offer_error_responses();
+    rst_n = 1'b0;
+    repeat (3) begin
+      @(negedge clk);
+      check(!axi_r_ready && !axi_b_ready, $sformatf("RREADY or BREADY high in %s", phase));
+      check_nothing_taken(phase);
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // Hold R and B with interleaved R bursts, count bus errors from here and queue failing bursts
+  function automatic void hold_error_responses(int unsigned writes, int unsigned reads,
+                                               logic [Beats-1:0] bad_beats);
+    line_addr_t line;
+    hold_b = 1'b1;
+    hold_r = 1'b1;
+    r_interleave = 1'b1;
+    errors_before = '{
+        write_errors_injected,
+        read_errors_injected,
+        write_errors_reported,
+        read_errors_reported
+    };
+    for (int index = 0; index < writes; index++) begin
+      line = random_addr();
+      bad_write[line] = 1'b1;
+      push_plan(new_plan(1'b1, line));
+    end
+    for (int index = 0; index < reads; index++) begin
+      line = random_addr();
+      bad_read[line] = bad_beats;
+      read_requests.push_back(line);
+    end
+  endfunction
+
+  // Release R, then B after a gap, and check that every injected error was reported
+  task automatic release_error_responses(string phase, int gap, int limit, int unsigned writes,
+                                         int unsigned reads);
+    hold_r = 1'b0;
+    run(gap);
+    hold_b = 1'b0;
+    drain(phase, limit);
+    r_interleave = 1'b0;
+    check(
+        write_errors_injected - errors_before[0] == writes &&
+          read_errors_injected - errors_before[1] == reads &&
+          write_errors_reported - errors_before[2] == writes &&
+          read_errors_reported - errors_before[3] == reads,
+        $sformatf(
+        "%0d write and %0d read errors reported, %0d and %0d injected",
+        write_errors_reported - errors_before[2],
+        read_errors_reported - errors_before[3],
+        writes,
+        reads
+        ));
+  endtask
+
   function automatic void set_memory(int unsigned ar_percent, int unsigned aw_percent,
                                      int unsigned w_percent, int read_min, int read_max,
                                      int write_min, int write_max);
@@ -1517,7 +1577,6 @@ module tb;
   initial begin
     int unsigned seed;
     int unsigned baseline;
-    int unsigned errors_before[4];
     int unsigned count;
     line_addr_t  line;
     plan_t       plan;
@@ -1600,14 +1659,7 @@ module tb;
 
     // Keep RREADY and BREADY low in power-up reset, with R and B offered past its release
     $display("tb_kls_mem_port: power-up reset");
-    offer_error_responses();
-    rst_n = 1'b0;
-    repeat (3) begin
-      @(negedge clk);
-      check(!axi_r_ready && !axi_b_ready, "RREADY or BREADY high in power-up reset");
-      check_nothing_taken("power-up reset");
-    end
-    rst_n = 1'b1;
+    hold_reset("power-up reset");
 
     // Reads with interleaved beats and random latency
     $display("tb_kls_mem_port: reads");
@@ -1737,75 +1789,15 @@ module tb;
     // Report two failed bursts that end in consecutive cycles, the first beside an error B
     $display("tb_kls_mem_port: read errors beside a write error");
     set_memory(100, 100, 100, 4, 12, 2, 8);
-    hold_b = 1'b1;
-    hold_r = 1'b1;
-    r_interleave = 1'b1;
-    errors_before = '{
-        write_errors_injected,
-        read_errors_injected,
-        write_errors_reported,
-        read_errors_reported
-    };
-    line = random_addr();
-    bad_write[line] = 1'b1;
-    push_plan(new_plan(1'b1, line));
-    for (int index = 0; index < 2; index++) begin
-      line = random_addr();
-      bad_read[line] = 4'b0010;
-      read_requests.push_back(line);
-    end
+    hold_error_responses(1, 2, 4'b0010);
     wait_memory_due("read errors beside a write error", 2, 1, 400);
-    hold_r = 1'b0;
-    run(Beats * 2 - 2);
-    hold_b = 1'b0;
-    drain("read errors beside a write error", 2000);
-    r_interleave = 1'b0;
-    check(
-        write_errors_injected - errors_before[0] == 1 && read_errors_injected - errors_before[1] == 2 &&
-          write_errors_reported - errors_before[2] == 1 && read_errors_reported - errors_before[3] == 2,
-        $sformatf(
-        "%0d write and %0d read errors reported, 1 and 2 injected",
-        write_errors_reported - errors_before[2],
-        read_errors_reported - errors_before[3]
-        ));
+    release_error_responses("read errors beside a write error", Beats * 2 - 2, 2000, 1, 2);
 
     // Report failed bursts that all end during a run of error B responses
     $display("tb_kls_mem_port: read errors during a run of write errors");
-    hold_b = 1'b1;
-    hold_r = 1'b1;
-    r_interleave = 1'b1;
-    errors_before = '{
-        write_errors_injected,
-        read_errors_injected,
-        write_errors_reported,
-        read_errors_reported
-    };
-    for (int index = 0; index < 20; index++) begin
-      line = random_addr();
-      bad_write[line] = 1'b1;
-      push_plan(new_plan(1'b1, line));
-    end
-    for (int index = 0; index < 12; index++) begin
-      line = random_addr();
-      bad_read[line] = 4'b1000;
-      read_requests.push_back(line);
-    end
+    hold_error_responses(20, 12, 4'b1000);
     wait_memory_due("read errors during write errors", 12, 20, 2000);
-    hold_r = 1'b0;
-    run(30);
-    hold_b = 1'b0;
-    drain("read errors during write errors", 4000);
-    r_interleave = 1'b0;
-    check(
-        write_errors_injected - errors_before[0] == 20 &&
-          read_errors_injected - errors_before[1] == 12 &&
-          write_errors_reported - errors_before[2] == 20 &&
-          read_errors_reported - errors_before[3] == 12,
-        $sformatf(
-        "%0d write and %0d read errors reported, 20 and 12 injected",
-        write_errors_reported - errors_before[2],
-        read_errors_reported - errors_before[3]
-        ));
+    release_error_responses("read errors during write errors", 30, 4000, 20, 12);
 
     // Two writes of one line: the second waits for the first B, compares see the newer entry
     $display("tb_kls_mem_port: one line written twice");
@@ -1981,14 +1973,7 @@ module tb;
     axi_ar_ready = 1'b0;
     axi_aw_ready = 1'b0;
     axi_w_ready  = 1'b0;
-    offer_error_responses();
-    rst_n = 1'b0;
-    repeat (3) begin
-      @(negedge clk);
-      check(!axi_r_ready && !axi_b_ready, "RREADY or BREADY high in reset");
-      check_nothing_taken("reset");
-    end
-    rst_n = 1'b1;
+    hold_reset("reset");
     @(negedge clk);
     axi_r_valid = 1'b0;
     axi_b_valid = 1'b0;
