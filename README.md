@@ -99,7 +99,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,251 of 1,279) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 49 of 51 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -69 ps, total negative slack -36.9 ns, worst recovery slack +3042 ps with ideal reset nets, 5.45 M cells (885,582 registers), missed (see below) | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -48.5 ns, worst recovery slack +3042 ps with ideal reset nets, 5.57 M cells (886,966 registers), missed (see below) | `make synth` |
 | Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
 
 The isolation figure is measured on slice 0 with the same partition contract in both runs. Partition 0 replays 2,000 ReadShareds in a fixed order over 512 lines, two in each of 256 sets, from cores 0 and 4. Each core holds at most four reads (a read until its CompAck has left) and four Evicts, and it evicts every line it receives. The trace is run once to warm its lines and is then measured alone and beside the streams. Partitions 1 to 3 keep ReadShareds of fresh lines at the core port, which takes one in every cycle that partition 0 leaves free, and IoWrites of fresh lines that stash into their own partition at the I/O port, which takes one whenever their ready bits allow. The latency is counted from the acceptance of each read of the trace to its data response. `top_isolation` runs a lighter load (streams over both slices held to eight reads per core, and means that include the first reads of each line) and checks the same limits.
@@ -135,20 +135,20 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 | Data sent to CompAck (ring delay of one cycle each way) | 7.0 |
 | CompAck to retirement | 2.0 |
 
-The full-build figures come from one `make synth JOBS=4` run on commit 2e3f520, which took about 5 minutes with four threads. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The miss is described in Known issues. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
+The full-build figures come from one `make synth JOBS=4` run on commit 75ffdb0, whose RTL is that of this tree, which took about 10 minutes with four threads on a loaded machine. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The miss is described in Known issues. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
-| `u_err_queue.slots_q` | -69 ps | `u_err_queue.first_q` |
-| `u_core.u_pool_credit.held_q` | +27 ps | `u_core.u_pipe.s4_q` |
-| `u_ingress.out_q` | +43 ps | `u_ingress.u_account.nonempty_q` |
-| `u_mem_port.u_wb_buffer.state_q` | +105 ps | `u_core.u_pipe.s4_q` |
-| `u_core.u_tracker.u_wb.copy_idx_q` | +118 ps | `u_data_buf.line_used_q` |
-| `u_mem_port.u_wb_buffer.addr_q` | +119 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.newer_q` | +127 ps | `u_core.u_pipe.s4_q` |
-| `u_core.u_pipe.s4_q` | +130 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.ack_seen_q` | +166 ps | `u_core.u_pipe.s4_q` |
-| `u_err_queue.first_q` | +189 ps | `u_err_queue.first_q` |
+| `u_err_queue.slots_q` | -112 ps | `u_err_queue.first_q` |
+| `u_core.u_pipe.s3_q` | +34 ps | `u_core.u_pipe.u_arrays.tag_raw_q` |
+| `u_mem_port.u_wb_buffer.state_q` | +41 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.addr_q` | +95 ps | `u_core.u_pipe.s4_q` |
+| `u_err_queue.first_q` | +144 ps | `u_err_queue.first_q` |
+| `u_core.u_tracker.trk_q` | +185 ps | `u_core.u_tracker.trk_q` |
+| `u_mem_port.u_wb_buffer.newer_q` | +210 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_tracker.u_wb.copy_idx_q` | +210 ps | `u_data_buf.line_reserved_q` |
+| `u_core.u_pool_credit.held_q` | +219 ps | `u_core.u_pipe.s4_q` |
+| `u_err_queue.count_q` | +235 ps | `u_err_queue.first_q` |
 
 ## Layout
 
@@ -188,8 +188,8 @@ The units that are still changing have not been laid out: the tag pipeline and t
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full build misses 320 MHz before placement by 69 ps (`make synth`, total negative slack -36.9 ns). All 1,072 failing endpoints of the slice are bits of the error queue's slots (`slots_q`), and the worst path runs from the queue's rotating pointer (`first_q`) to a slot. The same queue built alone as `kls_err_queue_full` in `make pnr` meets the clock by 139 ps in synthesis and by 793.9 ps at the slow corner after layout (see Layout). The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
-- The pass picker of `kls_tracker_order` shares the tag pipeline by partition weight with three groups of age picks side by side and one select at the end. No build was synthesized with it, so its timing at 320 MHz is not measured, and the formal proof of the tracker age order leaves the partitions and weights at zero.
+- The full build misses 320 MHz before placement by 112 ps (`make synth`, total negative slack -48.5 ns). All 896 failing endpoints of the build are bits of the error queue's slots (`slots_q`), and the worst path runs from the queue's rotating pointer (`first_q`) to a slot. The same queue built alone as `kls_err_queue_full` in `make pnr` meets the clock by 139 ps in synthesis and by 793.9 ps at the slow corner after layout (see Layout). The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
+- The formal proof of the tracker age order leaves the partitions and weights of the pass picker at zero, so the sharing of the tag pipeline by partition weight is checked by its assertions in simulation alone.
 - The isolation target is met only with a contract that gives the replaying partition room beyond its own load. Run as `top_isolation_full_rate` in a copy of this tree with `REPLAY_WEIGHT` set to 4, the mean slice latency rose by 27.0% (5.53 cycles from admission to the first pass, against 3.26 alone), because 4 of 7 passes at weights 4:1:1:1 is, by reasoning, close to the share that the trace takes alone (4,000 requests in 7,252 cycles). With 8 reserved trackers and entries at weight 4 (and streaming maxima of 13 trackers and 18 entries) it rose by 94.0%, most of it from acceptance to grant (10.54 cycles against 1.00 alone).
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
