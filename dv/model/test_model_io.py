@@ -367,6 +367,36 @@ def test_stash_in_flight_holds_the_last_way():
     assert bench.model.finish() == []
 
 
+def test_line_wanted_by_a_stash_and_a_core_read_may_take_either_way():
+    bench = started(p0={"stash_quota": 1, "way_mask": 0x01}, p1={"stash_quota": 1, "way_mask": 0x01},
+                    p2={"way_mask": 0xFE})
+    permit(bench, 0, 0b0011)
+    io_write(bench, 1, SAME_SET, pattern(SAME_SET, 1), source=0, target=0)
+    bench.req(4, 5, CoreOp.READ_SHARED, SAME_SET, part=2)
+    new = pattern(LINE, 2)
+    io_write(bench, 2, LINE, new, source=0, target=1)
+    bench.no_alloc(LINE, 2, WRITE, 0, line_part=1)
+    bench.write_line(2, LINE, new)
+    bench.io_rsp(2, 2, COMP)
+    stash_commit(bench, SAME_SET, 0, tracker=1, target=0)
+    bench.io_rsp(1, 1, COMP)
+    bench.commit(SAME_SET, 0, tracker=9, mode=DirMode.OWNER, payload=4, part=0, req_part=2, dirty=1,
+                 hit=1, opcode=ReqOp.READ_SHARED)
+    bench.data(4, 5, 9, DataResp.DATA_EXCLUSIVE, SAME_SET)
+    bench.compack(9, 4)
+    assert bench.model.stash_memory(0, 1) == 1
+    assert bench.model.finish() == []
+
+
+def test_core_read_outside_the_mask_leaves_the_way_free():
+    bench = started(p0={"stash_quota": 1, "way_mask": 0x01}, p1={"stash_quota": 1, "way_mask": 0x01},
+                    p2={"way_mask": 0xFE})
+    permit(bench, 0, 0b0011)
+    bench.req(4, 5, CoreOp.READ_SHARED, SAME_SET, part=2)
+    io_write(bench, 2, LINE, pattern(LINE, 2), source=0, target=1)
+    flagged("outcome", bench.no_alloc, LINE, 2, WRITE, 0, line_part=1)
+
+
 def test_io_read_keeps_the_stash_bit():
     bench = started(p0={"stash_quota": 1})
     value = pattern(LINE, 2)

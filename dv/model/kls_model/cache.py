@@ -1334,8 +1334,8 @@ class CacheModel(IoRules):
         state = self.slices[slice_index]
         reasons = []
         misses = self._misses_in_flight(slice_index, line)
-        fills = [miss for miss in misses if self.build.set_of(miss.line) == set_index]
-        growth = sum(1 for miss in misses if miss.part == part)
+        fills = [parts for other, parts in misses.items() if self.build.set_of(other) == set_index]
+        growth = sum(1 for parts in misses.values() if part in parts)
         since = min([request.arrived for request in state.requests.values() if request.line == line]
                     + [request.arrived for request in self.open_io(slice_index) if request.line == line]
                     + [self.now])
@@ -1388,8 +1388,8 @@ class CacheModel(IoRules):
             return False
         set_index = self.build.set_of(line)
         misses = self._misses_in_flight(slice_index, line)
-        fills = [miss for miss in misses if self.build.set_of(miss.line) == set_index]
-        growth = sum(1 for miss in misses if miss.part == part)
+        fills = [parts for other, parts in misses.items() if self.build.set_of(other) == set_index]
+        growth = sum(1 for parts in misses.values() if part in parts)
         for cfg in self.part_cfgs[part]:
             # Misses of the partition in flight may already count against its maximum
             if state.occupancy[part] + growth >= cfg.max_lines:
@@ -1402,26 +1402,31 @@ class CacheModel(IoRules):
         return True
 
     def _misses_in_flight(self, slice_index, line):
-        """Open reads of lines the slice lacks, one per line, other than ``line``."""
+        """Lines other than ``line`` that the slice lacks and that open requests may allocate.
+
+        A core read and an I/O write of one line can both be open, and either may allocate
+        it, so each line maps to every partition whose ways it may take.
+        """
         state = self.slices[slice_index]
         misses = {}
         for request in state.requests.values():
             if (request.opcode in READS and request.line != line
                     and request.line not in state.where
                     and not (request.answered and request.no_alloc)):
-                misses.setdefault(request.line, request)
+                misses.setdefault(request.line, set()).add(request.part)
         for fill in self._io_fills(slice_index, line):
-            misses.setdefault(fill.line, fill)
-        return list(misses.values())
+            misses.setdefault(fill.line, set()).add(fill.part)
+        return misses
 
     def _all_taken(self, slice_index, set_index, ways, fills):
-        """True when each way can go to a different fill whose partition may use it."""
+        """True when each way can go to a different fill, given as the partitions it may use."""
         state = self.slices[slice_index]
         usable = []
-        for fill in fills:
+        for parts in fills:
             mask = 0
-            for cfg in self.part_cfgs[fill.part]:
-                mask |= cfg.way_mask
+            for part in parts:
+                for cfg in self.part_cfgs[part]:
+                    mask |= cfg.way_mask
             usable.append({way for way in ways
                            if (mask >> way) & 1 and (set_index, way) not in state.deleted})
         assigned = {}
