@@ -152,26 +152,26 @@ The full-build figures come from one `make synth JOBS=4` run on commit 75ffdb0, 
 
 ## Layout
 
-The block is laid out unit by unit, because both builds are far past 40,000 cells (5.45 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0.
+The block is laid out unit by unit, because both builds are far past 40,000 cells (5.57 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0.
 
 The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The reset input `rst_ni` takes the same delays as the other inputs, because in the block it is driven by the reset synchronizer, which is a register. Recovery and removal are therefore checked from it at every asynchronous pin of the unit. These checks are part of the setup and hold slacks, and the table also gives them apart. Three units (`kls_tag_hazard_full`, `kls_stash_full` and `kls_dir_decide_full`) have no asynchronous pin, so they have no such check (none in the table). The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
 
 | Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC | Removal WC | Recovery BC | Removal BC | Flow time | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | +2435.3 ps | +74.6 ps | +2473.9 ps | +61.4 ps | 59 s | proved |
-| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | +2388.1 ps | +33.7 ps | +2453.5 ps | +39.2 ps | 85 s | proved, x as don't care |
-| `kls_err_queue_full` (all error sources) | 2,303 | 3,151 | 3,512 | 0 | 0 | +793.9 ps | +33.1 ps | +2007.6 ps | +35.2 ps | +2444.3 ps | +69.1 ps | +2481.8 ps | +57.0 ps | 79 s | proved |
-| `kls_ingress_full` (with the arbiter) | 35,526 | 43,187 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 366 s | proved in a second run (see below) |
-| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | +2332.7 ps | +79.2 ps | +2422.1 ps | +65.4 ps | 63 s | proved |
-| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 71 s | proved |
-| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | +2203.3 ps | +49.0 ps | +2363.2 ps | +43.5 ps | 98 s | proved |
-| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 108 s | proved, x as don't care |
-| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | none | none | none | none | 79 s | proved |
-| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | none | none | none | none | 62 s | proved |
-| `kls_directory_full` (snoop unit) | 12,625 | 23,119 | 24,601 | 0 | 0 | +1424.8 ps | +72.1 ps | +1674.6 ps | +33.1 ps | +2286.1 ps | +98.5 ps | +2411.9 ps | +55.7 ps | 120 s | proved, x as don't care |
-| `kls_regs_full` (with the state of eight slices) | 91,752 | 125,213 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 480 s | proved, x as don't care |
+| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | +2435.3 ps | +74.6 ps | +2473.9 ps | +61.4 ps | 81 s | proved |
+| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | +2388.1 ps | +33.7 ps | +2453.5 ps | +39.2 ps | 118 s | proved, x as don't care |
+| `kls_err_queue_full` (all error sources) | 2,303 | 3,151 | 3,512 | 0 | 0 | +793.9 ps | +33.1 ps | +2007.6 ps | +35.2 ps | +2444.3 ps | +69.1 ps | +2481.8 ps | +57.0 ps | 108 s | proved |
+| `kls_ingress_full` (with the arbiter) | 35,526 | 43,187 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 406 s | proved |
+| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | +2332.7 ps | +79.2 ps | +2422.1 ps | +65.4 ps | 94 s | proved |
+| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 80 s | proved |
+| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | +2203.3 ps | +49.0 ps | +2363.2 ps | +43.5 ps | 121 s | proved |
+| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 37 s | proved, x as don't care |
+| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | none | none | none | none | 37 s | proved |
+| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | none | none | none | none | 37 s | proved |
+| `kls_directory_full` (snoop unit) | 12,625 | 23,119 | 24,601 | 0 | 0 | +1424.8 ps | +72.1 ps | +1674.6 ps | +33.1 ps | +2286.1 ps | +98.5 ps | +2411.9 ps | +55.7 ps | 64 s | proved, x as don't care |
+| `kls_regs_full` (with the state of eight slices) | 91,752 | 125,213 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 277 s | proved, x as don't care |
 
-Every figure was measured by one `make pnr PNR_CORES=4` run of all twelve units on commit 902dd20. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on four cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. In that run the proof of `kls_ingress_full` gave no answer (exit 2), because its wall-clock budget of 900 s ran out with 12 compare points open, so `make pnr` failed. The same job was then run by hand with `tools/equiv_unit.sh` and `EQUIV_BUDGET_S=3600`, and it proved the routed netlist equal to the RTL in about 90 s. `syn/pnr/report.py` read the reports at the end of the run, after that proof, and passed. The cells after synthesis come from each unit's synthesis log.
+Every figure was measured by one `make pnr PNR_CORES=3` run of all twelve units on commit 49ed5de, which passed. The sources of the twelve units are the same on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on three cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. The equivalence proofs ran with a wall-clock budget of 3,600 s (`EQUIV_BUDGET_S`), because in an earlier run on that load the proof of `kls_ingress_full` had not finished within the default 900 s. The cells after synthesis come from each unit's synthesis log.
 
 Units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), because their pins do not fit on the edge of a die sized at 40% utilization.
 
