@@ -181,7 +181,7 @@ The units that are still changing have not been laid out: the tag pipeline and t
 
 ### Gate-level simulation from X
 
-`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` takes its source count and report width from `kls_pkg`. It holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 12 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run on commit 49ed5de passed, with 478 cycles checked and 21 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. A copy of the testbench that never asserts reset, run by hand on the same netlist, finds `valid_o` or `dropped_o` unknown on all 478 cycles.
+`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` takes its source count and report width from `kls_pkg`. It holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 12 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run on commit 49ed5de passed, with 478 cycles checked and 21 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. A copy of the testbench that never asserts reset, run by hand on the netlist of an earlier run of the same sources (commit d2e86d7), finds `valid_o` or `dropped_o` unknown on all 478 cycles.
 
 ## Known issues
 
