@@ -95,8 +95,8 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
 | Isolation of a warm trace beside three partitions streaming misses and stashes at full rate on its slice | hit rate within 1 point, mean slice latency within 20% | hit rate 100.00% alone and beside, mean slice latency 12.26 and 12.88 cycles (+5.1%), met with the contract below | `make test` (`top_isolation_full_rate`) |
-| Line coverage of `rtl/`, small build | at least 90% | 98.8% (3,587 of 3,629) | `make coverage` |
-| Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,251 of 1,279) | `make coverage` |
+| Line coverage of `rtl/`, small build | at least 90% | 98.9% (3,670 of 3,712) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,286 of 1,315) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 47 of 49 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -48.5 ns, worst recovery slack +3042 ps with ideal reset nets, 5.57 M cells (886,966 registers), missed (see below) | `make synth` |
