@@ -381,7 +381,7 @@ Each partition keeps a binary tree of ways-1 bits per set. A ReadShared, ReadUni
 
 A way that another request is using is never chosen: a way whose line a request found at its lookup pass, from that pass until the request retires, and a way that a miss has chosen for its new line, until the miss retires. Note that such a way can still show as invalid on the event port while its miss waits for memory. When no way is left, because the ways are deleted, in use by other requests, or excluded by the occupancy rules, the request is served with ``no_alloc`` and reports an EvNoAlloc.
 
-A miss of a partition at its maximum that finds no own valid line inside its way mask, but own lines elsewhere in the set (after a way-mask change), is served with ``no_alloc``, and the slice evicts one of those lines in the background: the lowest-numbered way that holds a valid line of the partition outside its mask and that no request is using. The eviction invalidates the private holders, writes dirty data to memory and invalidates the entry (an EvCommit with ``line_valid`` clear), so the partition can allocate again. It runs on the maintenance tracker, and when that tracker is busy no eviction is started and a later miss tries again. The eviction takes a place in the admission order of its line, as a deletion does (see Line deletion): it waits for the requests to the line admitted before it, and a request that finds the line after it started waits until the eviction is done and then misses.
+A miss of a partition at its maximum that finds no own valid line inside its way mask, but own lines elsewhere in the set (after a way-mask change), is served with ``no_alloc``, and the slice evicts one of those lines in the background: the lowest-numbered way that holds a valid line of the partition outside its mask and that no request is using. The eviction invalidates the private holders, writes dirty data to memory and invalidates the entry (an EvCommit with ``line_valid`` clear), so the partition can allocate again. It runs on the maintenance tracker, and when that tracker is busy no eviction is started and a later miss tries again. The eviction takes a place in the admission order of its line, as a deletion does (see Line deletion): it waits for the requests to the line admitted before it, and a request that finds the line after it started waits until the eviction is done and then misses. When the line leaves its way before the eviction takes it, the eviction may take the next such way instead, and takes none once the partition is below its maximum.
 
 Note that a partition at its maximum allocates only in sets that hold a line it may replace, and the background eviction moves only lines of the same set. A ``PART_LINES.MAX`` below the capacity of the partition's ways can therefore leave its misses in other sets served with ``no_alloc`` until its occupancy falls.
 

@@ -194,8 +194,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - A restore of a way in an uncorrectable map row leaves the entry as it is when it holds a good valid line, although the interface specification says that a restore writes the entry invalid, because invalidating it would drop the line with no writeback and no back-invalidation. A restore of a way that is not deleted changes nothing, as specified. No test restores a way in an uncorrectable map row over a valid line.
-- A background eviction whose tag read already finds its way invalid or uncorrectable starts nothing, and a later miss of the partition offers the set again. This needs a request that drops the line in the few cycles between the miss and the tag read. It was found by reasoning, and no test reaches it. Once the line has gone to the maintenance tracker, a line that leaves the way makes the sequencer read the set again and evict the next such way.
-- When the line that a background eviction has taken leaves its way before the eviction's lookup, the sequencer reads the set again and takes the next such way, and it stays busy meanwhile. By reasoning this repeats at most once for each line of the partition outside its mask while the mask stays as it is, because the partition allocates only inside its mask. No test measures how long the sequencer stays busy.
+- The maintenance sequencer stays busy while a background eviction reads the set again after its line left the way. By reasoning this repeats at most once for each line of the partition outside its mask while the mask stays as it is, because the partition allocates only inside its mask. No test measures how long the sequencer stays busy.
 - Three sentences of the interface specification and the register map were found to be looser than the RTL and are not yet reworded: "Configuration changes take effect immediately" (Registers) beside the register map's "in the cycle after the write", "Each operation reads the configuration once", which does not hold for an I/O write that is decided by its completion pass after an earlier pass read the stash configuration, and the register map's `HITS`, which counts a CleanUnique upgrade under a pool pointer (reported with `hit` set) but not one under an owner pointer (reported with no event).
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it). `top_delete_held_way` deletes the way of a line that a ReadUnique waiting for its CompAck or a WriteBack waiting for its pulled data holds, and measures the same for hits to other sets. The ports do not show whether such a deletion looked the way up before it slept, because a deletion's lookup reports no EvCommit.
