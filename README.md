@@ -194,7 +194,8 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - A restore of a way in an uncorrectable map row leaves the entry as it is when it holds a good valid line, although the interface specification says that a restore writes the entry invalid, because invalidating it would drop the line with no writeback and no back-invalidation. A restore of a way that is not deleted changes nothing, as specified. No test restores a way in an uncorrectable map row over a valid line.
-- The maintenance sequencer stays busy while a background eviction reads the set again after its line left the way. By reasoning this repeats at most once for each line of the partition outside its mask while the mask stays as it is, because the partition allocates only inside its mask. No test measures how long the sequencer stays busy.
+- A background eviction whose tag read finds its entry uncorrectable takes no other way. The lost line still counts in the partition's occupancy, so the partition stays at its maximum until a later miss in that set offers the set again. This was found by reasoning, and no test reaches it.
+- While a background eviction reads the set again after its line left its way, or after its way came back into the mask, the maintenance sequencer stays busy, so deletions and register commands wait and new eviction offers are dropped. By reasoning this repeats at most once for each line of the partition outside its mask while the mask stays as it is, because the partition allocates only inside its mask. No test measures how long the sequencer stays busy.
 - Three sentences of the interface specification and the register map were found to be looser than the RTL and are not yet reworded: "Configuration changes take effect immediately" (Registers) beside the register map's "in the cycle after the write", "Each operation reads the configuration once", which does not hold for an I/O write that is decided by its completion pass after an earlier pass read the stash configuration, and the register map's `HITS`, which counts a CleanUnique upgrade under a pool pointer (reported with `hit` set) but not one under an owner pointer (reported with no event).
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it). `top_delete_held_way` deletes the way of a line that a ReadUnique waiting for its CompAck or a WriteBack waiting for its pulled data holds, and measures the same for hits to other sets. The ports do not show whether such a deletion looked the way up before it slept, because a deletion's lookup reports no EvCommit.
@@ -202,6 +203,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
+- The reference model takes every EvCommit with `line_valid` clear that no request explains as a removal, and checks only that no request still uses the line, that its holders were invalidated and the data. It does not check that a background eviction takes a line of a partition at its maximum, outside its mask, in the lowest way that no request uses. The background-eviction tests check the evicted way among the partition's own lines outside its mask, and no test drops the chosen line before the eviction takes it.
 - The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
 - The unit testbench of the data buffer flips code words through the macro models of the `fakeregfile_64x64` mapping of each bank, and both it and the top-level hooks take a bank word as four 72-bit code words from bit 0 with the poison bit above them. Another mapping or layout stops the testbench from compiling or flips the wrong bits.
 - `top_dbuf_inject` fails (a listed known issue). The trackers' slots are not connected to the data buffer, so the miss-line and I/O read cases flip slots that were never written and stop there. The W cases flip a word in every writeback slot, and those that no line has reached hold no code word, so they stop as well. With the flip limited to slots that hold a code word, both W cases passed on this tree (corrected and poisoned victim in memory, `ErrBufCorrected` and `ErrBufPoisoned` logged), but the test itself was not changed. Its hooks find the banks under the slice's `u_data_buf` and assume the poison bit above the four code words of a bank word.
