@@ -1,4 +1,4 @@
-"""Background eviction beside a read of its line"""
+"""Background eviction beside a read or a stash of its line"""
 
 import sys
 from pathlib import Path
@@ -9,7 +9,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from env import WAYS, Ack, CoreOp, EventKind, line_in  # noqa: E402
+from env import WAYS, Ack, CoreOp, EventKind, TestFailure, line_in  # noqa: E402
+from env.build import ReqOp  # noqa: E402
 from kls_model.maintenance import background_victim  # noqa: E402
 from test_deletion import check_counters, events, model, place_of  # noqa: E402
 from test_review3 import place_lines, settle, start  # noqa: E402
@@ -18,6 +19,7 @@ RS = CoreOp.READ_SHARED
 PARTS = [0, 1, 0, 0, 1, 1, 1, 1]
 MAX_LINES = 3
 OFFSETS = range(-3, 4)
+STASH_OFFSETS = range(-20, 21)
 
 # The eviction needs one pass to look its line up and one to invalidate it, each shorter than
 # the 14 cycles from acceptance to data of a read hit, and one SnpInvalidate round trip
@@ -27,6 +29,9 @@ EVICTION_BOUND = 150
 
 # Cycles watched after the bound for a second eviction
 AFTERMATH = 200
+
+# Cycles watched after a stash for an eviction of its line
+STASH_AFTERMATH = 400
 
 
 async def read_beside_miss(dut, seed, name, offset, io):
@@ -143,6 +148,123 @@ async def read_beside_miss(dut, seed, name, offset, io):
     await env.finish()
 
 
+
+def describe(event):
+    return (event.cycle, event.way, hex(event.line_addr), event.held_part, event.line_part,
+            ReqOp(event.opcode).name, event.tracker, event.line_dirty)
+
+
+def mark_held(commits):
+    """Give every commit the partition of the line that its way held just before it.
+
+    An eviction's ``line_part`` can name another partition than the line it invalidates had,
+    so the holder is taken from the way's previous commit.
+    """
+    held = {}
+    for event in commits:
+        event.held_part = held.get(event.way)
+        held[event.way] = event.line_part if event.line_valid else None
+
+
+async def stash_beside_miss(dut, seed, name, offset):
+    """A miss at the maximum starts a background eviction while partition 1 stashes the victim's line.
+
+    ``PART_LINES.MAX`` of partition 0 is 3. Core 0 reads three lines of set X and drops them,
+    and the way mask of partition 0 then leaves out their ways. Partition 1 gets exactly those
+    three ways, a stash quota of 1 and permission to stash into itself. Core 0 sends a
+    ReadShared of a fourth line of X in cycle t, and in cycle t + ``offset`` partition 1 sends
+    an IoWrite of the line in the lowest of the three ways with target partition 1. The
+    IoWrite drops partition 0's copy, if it is still there, and stashes the line for
+    partition 1. No EvCommit may then invalidate a line of partition 1, because no request of
+    partition 1 asks for it, and core 1 must find the stashed line in the slice afterwards.
+    """
+    async def configure(env):
+        await env.regs.set_partition(0, max_lines=MAX_LINES)
+
+    env = await start(dut, seed, name, core_part=PARTS, configure=configure, io=True)
+    env.stop_on_error = False
+    env.io.beat_delays = (0, 0)
+    set_index = 700 + offset - STASH_OFFSETS.start
+    own = [line_in(0, set_index, number) for number in range(MAX_LINES)]
+    fourth = line_in(0, set_index, MAX_LINES)
+    env.prefill(own + [fourth])
+
+    # Fill three ways for partition 0 and hand them to partition 1
+    await place_lines(env, own, cores=[0])
+    ways = sorted(place_of(env, line)[2] for line in own)
+    outside = sum(1 << way for way in ways)
+    mask = 0xFF & ~outside
+    await env.regs.set_partition(0, way_mask=mask)
+    await env.regs.set_partition(1, way_mask=outside, stash_quota=1, stash_permit=1 << 1)
+    env.model.call("config_settled")
+    entries = dict(model(env).slices[0].entries)
+    lowest = background_victim(entries, set_index, 0, mask, WAYS)
+    victim = next(line for line in own if place_of(env, line)[2] == lowest)
+    env.log.info("set %d: partition 0 holds ways %s and allocates in mask %#x, partition 1 in mask %#x; "
+                 "the lowest way outside is %d with line %#x", set_index, ways, mask, outside, lowest, victim)
+    env.raise_errors()
+
+    # Send the miss and the stash the given number of cycles apart
+    since = env.cycle
+    miss = env.request(0, RS, fourth, delay=1 + max(0, -offset))
+    stash = env.io.write(victim, source=1, target=1, delay=1 + max(0, offset))
+    await env.io.wait(stash, limit=3000)
+    await env.wait(miss, limit=3000)
+    await settle(env)
+    await env.cycles(STASH_AFTERMATH)
+
+    # Collect the set's commits after the miss
+    history = sorted((event for log in env.commit_log.values() for event in log
+                      if event.slice == 0 and event.set == set_index), key=lambda event: event.cycle)
+    mark_held(history)
+    commits = [event for event in history if event.cycle >= since]
+    drops = [event for event in commits if not event.line_valid and event.opcode == ReqOp.IO_WRITE]
+    fills = [event for event in commits if event.line_valid and event.opcode == ReqOp.IO_WRITE]
+    cleared = [event for event in commits if not event.line_valid]
+    foreign = [event for event in cleared if event.held_part == 1 and event.opcode != ReqOp.IO_WRITE]
+
+    # Look the stashed line up from partition 1
+    stashed_place = place_of(env, victim)
+    stashed_part = None
+    if stashed_place is not None:
+        stashed_part = model(env).slices[0].entries[(set_index, stashed_place[2])].part
+    before = env.cycle
+    check_read = await env.run(1, RS, victim)
+    await settle(env)
+    hit = [event for event in env.commit_log.get(victim, []) if event.cycle >= before and event.hit]
+    env.log.info("offset %+d: miss accepted %s no_alloc %s; IoWrite accepted %s (%+d), outcome %s in way %s; "
+                 "drop %s; fill %s; cleared (cycle, way, line, held part, line_part, opcode, tracker, dirty) %s; "
+                 "stashed line at %s of partition %s; core 1 read hit %s no_alloc %s",
+                 offset, miss.accepted, miss.no_alloc, stash.accepted, (stash.accepted or 0) - (miss.accepted or 0),
+                 stash.outcome, stash.way, [(event.cycle, event.way) for event in drops],
+                 [(event.cycle, event.way, event.line_part, event.line_stash) for event in fills],
+                 [describe(event) for event in cleared], stashed_place, stashed_part, bool(hit),
+                 check_read.no_alloc)
+
+    # Compare with the allocation and stashing rules
+    env.check(not foreign, f"line of partition 1 invalidated without a request of partition 1: "
+                           f"{[describe(event) for event in foreign]}")
+    env.check(stash.outcome == "stash", f"IoWrite outcome {stash.outcome}, a stash expected")
+    env.check(stashed_place is not None and stashed_part == 1,
+              f"stashed line at {stashed_place} of partition {stashed_part} after the eviction window, "
+              "in the slice for partition 1 expected")
+    env.check(bool(hit), "core 1 missed the stashed line")
+    await check_counters(env, "after the stash")
+
+    # Run the model's final sweep too, then fail on the findings above
+    # The finish step stops at the first recorded error, so those findings are set aside while it
+    # runs, so that the log also shows whether the model flags anything on its own.
+    findings = list(env.errors)
+    env.errors.clear()
+    try:
+        await env.finish()
+    except TestFailure:
+        pass
+    env.log.info("offset %+d: %d findings of this test, %d of the final sweep and the model %s", offset,
+                 len(findings), len(env.errors), [message for _, message in env.errors][:6])
+    env.errors[:0] = findings
+    env.raise_errors()
+
 @cocotb.test()
 @cocotb.parametrize(offset=OFFSETS)
 async def core_read_beside_miss(dut, offset):
@@ -159,3 +281,10 @@ async def core_read_beside_miss(dut, offset):
 async def io_read_beside_miss(dut, offset):
     """Partition 1 reads the lowest way's line with an IoRead, offset cycles after the miss."""
     await read_beside_miss(dut, 841 + offset, f"evict_io_read_{offset}", offset, io=True)
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=STASH_OFFSETS)
+async def stash_beside_miss_sweep(dut, offset):
+    """Partition 1 stashes the lowest way's line, offset cycles after the miss."""
+    await stash_beside_miss(dut, 861 + offset, f"evict_stash_{offset}", offset)
