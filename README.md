@@ -195,6 +195,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - A restore of a way in an uncorrectable map row leaves the entry as it is when it holds a good valid line, although the interface specification says that a restore writes the entry invalid, because invalidating it would drop the line with no writeback and no back-invalidation. A restore of a way that is not deleted changes nothing, as specified. No test restores a way in an uncorrectable map row over a valid line.
 - A background eviction whose tag read finds its entry uncorrectable takes no other way. The lost line still counts in the partition's occupancy, so the partition stays at its maximum until a later miss in that set offers the set again. This was found by reasoning, and no test reaches it.
+- `top_background_evict_stash` fails (a listed known issue). A background eviction can invalidate a line of another partition. Partition 0 at its maximum misses in a set and is served with `no_alloc`, and partition 1 sends an IoWrite of the line in the way offered to the eviction, with itself as target and a stash quota of 1. When the IoWrite is accepted 1 to 13 cycles after the miss, it drops partition 0's copy and stashes the line for partition 1 in the same way, and about 17 cycles after the stash's fill the maintenance tracker invalidates that line (an EvCommit with `line_valid` clear, opcode Delete, `line_part` 0). By the event timing, the eviction read the entry before the drop and waited behind the IoWrite, and its lookup then found the same line in its way without checking the line's partition. This breaks the interface specification (Allocation), because partition 0 is below its maximum after the drop and the line is not its own, and partition 1 loses a stashed line that none of its requests gave up. No data is lost, because the stashed data reaches memory, and core 1's later read of the line misses and returns the IoWrite's data. The test sweeps the IoWrite from 20 cycles before to 20 cycles after the miss, and 13 of the 41 offsets fail. The reference model flags none of them (see the next items).
 - While a background eviction reads the set again after its line left its way, or after its way came back into the mask, the maintenance sequencer stays busy, so deletions and register commands wait and new eviction offers are dropped. By reasoning this repeats at most once for each line of the partition outside its mask while the mask stays as it is, because the partition allocates only inside its mask. No test measures how long the sequencer stays busy.
 - Three sentences of the interface specification and the register map were found to be looser than the RTL and are not yet reworded: "Configuration changes take effect immediately" (Registers) beside the register map's "in the cycle after the write", "Each operation reads the configuration once", which does not hold for an I/O write that is decided by its completion pass after an earlier pass read the stash configuration, and the register map's `HITS`, which counts a CleanUnique upgrade under a pool pointer (reported with `hit` set) but not one under an owner pointer (reported with no event).
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
@@ -203,7 +204,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
-- The reference model takes every EvCommit with `line_valid` clear that no request explains as a removal, and checks only that no request still uses the line, that its holders were invalidated and the data. It does not check that a background eviction takes a line of a partition at its maximum, outside its mask, in the lowest way that no request uses. The background-eviction tests check the evicted way among the partition's own lines outside its mask, and no test drops the chosen line before the eviction takes it.
+- The reference model takes every EvCommit with `line_valid` clear that no request explains as a removal, and checks only that no request still uses the line, that its holders were invalidated and the data. It does not check that a background eviction takes a line of a partition at its maximum, outside its mask, in the lowest way that no request uses. It does not compare `line_part` of an invalidating EvCommit with the line's partition either. The background-eviction tests check the evicted way among the partition's own lines outside its mask, and `top_background_evict_stash` checks that no line of partition 1 is invalidated without a request of partition 1.
 - The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
 - The unit testbench of the data buffer flips code words through the macro models of the `fakeregfile_64x64` mapping of each bank, and both it and the top-level hooks take a bank word as four 72-bit code words from bit 0 with the poison bit above them. Another mapping or layout stops the testbench from compiling or flips the wrong bits.
 - `top_dbuf_inject` fails (a listed known issue). The trackers' slots are not connected to the data buffer, so the miss-line and I/O read cases flip slots that were never written and stop there. The W cases flip a word in every writeback slot, and those that no line has reached hold no code word, so they stop as well. With the flip limited to slots that hold a code word, both W cases passed on this tree (corrected and poisoned victim in memory, `ErrBufCorrected` and `ErrBufPoisoned` logged), but the test itself was not changed. Its hooks find the banks under the slice's `u_data_buf` and assume the poison bit above the four code words of a bank word.
