@@ -34,6 +34,28 @@ AFTERMATH = 200
 STASH_AFTERMATH = 400
 
 
+async def start_outside_mask(dut, seed, name, set_index, io, later):
+    """Start with partition 0 at its maximum and its three lines of set X outside its way mask.
+
+    Returns the environment, the three lines, ``later`` more lines of partition 0 in X, the
+    ways of the three lines and partition 0's new way mask.
+    """
+    async def configure(env):
+        await env.regs.set_partition(0, max_lines=MAX_LINES)
+
+    env = await start(dut, seed, name, core_part=PARTS, configure=configure, io=io)
+    own = [line_in(0, set_index, number) for number in range(MAX_LINES)]
+    more = [line_in(0, set_index, number) for number in range(MAX_LINES, MAX_LINES + later)]
+    env.prefill(own + more)
+
+    # Fill three ways for partition 0 and move its mask away from them
+    await place_lines(env, own, cores=[0])
+    ways = sorted(place_of(env, line)[2] for line in own)
+    mask = 0xFF & ~sum(1 << way for way in ways)
+    await env.regs.set_partition(0, way_mask=mask)
+    return env, own, more, ways, mask
+
+
 async def read_beside_miss(dut, seed, name, offset, io):
     """A miss at the maximum starts a background eviction while another partition reads the victim's line.
 
@@ -48,20 +70,8 @@ async def read_beside_miss(dut, seed, name, offset, io):
     mask. Two more misses of partition 0 then allocate inside its mask, and its occupancy
     never passes its maximum.
     """
-    async def configure(env):
-        await env.regs.set_partition(0, max_lines=MAX_LINES)
-
-    env = await start(dut, seed, name, core_part=PARTS, configure=configure, io=io)
     set_index = 760
-    own = [line_in(0, set_index, number) for number in range(MAX_LINES)]
-    fourth, fifth, sixth = (line_in(0, set_index, number) for number in range(MAX_LINES, MAX_LINES + 3))
-    env.prefill(own + [fourth, fifth, sixth])
-
-    # Fill three ways for partition 0 and move its mask away from them
-    await place_lines(env, own, cores=[0])
-    ways = sorted(place_of(env, line)[2] for line in own)
-    mask = 0xFF & ~sum(1 << way for way in ways)
-    await env.regs.set_partition(0, way_mask=mask)
+    env, own, (fourth, fifth, sixth), ways, mask = await start_outside_mask(dut, seed, name, set_index, io, 3)
     env.model.call("config_settled")
     entries = dict(model(env).slices[0].entries)
     lowest = background_victim(entries, set_index, 0, mask, WAYS)
@@ -178,23 +188,13 @@ async def stash_beside_miss(dut, seed, name, offset):
     partition 1. No EvCommit may then invalidate a line of partition 1, because no request of
     partition 1 asks for it, and core 1 must find the stashed line in the slice afterwards.
     """
-    async def configure(env):
-        await env.regs.set_partition(0, max_lines=MAX_LINES)
-
-    env = await start(dut, seed, name, core_part=PARTS, configure=configure, io=True)
+    set_index = 700 + offset - STASH_OFFSETS.start
+    env, own, (fourth,), ways, mask = await start_outside_mask(dut, seed, name, set_index, True, 1)
     env.stop_on_error = False
     env.io.beat_delays = (0, 0)
-    set_index = 700 + offset - STASH_OFFSETS.start
-    own = [line_in(0, set_index, number) for number in range(MAX_LINES)]
-    fourth = line_in(0, set_index, MAX_LINES)
-    env.prefill(own + [fourth])
 
-    # Fill three ways for partition 0 and hand them to partition 1
-    await place_lines(env, own, cores=[0])
-    ways = sorted(place_of(env, line)[2] for line in own)
-    outside = sum(1 << way for way in ways)
-    mask = 0xFF & ~outside
-    await env.regs.set_partition(0, way_mask=mask)
+    # Hand the three ways to partition 1
+    outside = 0xFF & ~mask
     await env.regs.set_partition(1, way_mask=outside, stash_quota=1, stash_permit=1 << 1)
     env.model.call("config_settled")
     entries = dict(model(env).slices[0].entries)
