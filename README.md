@@ -226,5 +226,5 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
 - The cover point `full_mem_write_queue` is missed since the writeback entries' data moved into the data buffer, and is listed in `dv/cover/known_misses.txt`. `top_full_w_queue` hit it before that change and still passes. The memory port's write queue now holds committed entries that wait for the buffer's W reader, and by reasoning it holds at most 15 of its 16 places, because the reader always keeps an earlier entry while it refuses a request. This was not traced in simulation.
 - The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
-- A `.ci/run` on a clean clone of this tree (commit e0c706b) took 33 minutes on eight cores, while a layout run on three cores shared the machine for its first few minutes: the package install, lint, elaboration and mutants about 6, `make coverage` 15 (851 s for 51 runs), `make test` 12 (744 s for the 130 tests it ran, with 23 unit testbench runs counted from `make coverage`) and `make formal` under 2. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI), to which the tests added on this tree add about 13 minutes of one core's time.
+- A `.ci/run` on a clean clone of this tree (commit 4673ed9) took about 20 minutes on eight cores with no other job on the machine: `make coverage` 506 s for 51 runs, `make test` 420 s for the 131 tests it ran (with 23 unit testbench runs counted from `make coverage`), and the package install, lint, elaboration, mutants and `make formal` together about 3.5 minutes. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI), to which the tests added since add about 15 minutes of one core's time.
 - `make test` alone, without the runs shared with `make coverage`, took 1,041 s on eight jobs in an earlier CI run, over the ten-minute aim. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. `top_isolation_full_rate` was added after that measurement and took 206 s alone on a loaded machine. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
