@@ -158,7 +158,6 @@ async def read_beside_miss(dut, seed, name, offset, io):
     await env.finish()
 
 
-
 def describe(event):
     return (event.cycle, event.way, hex(event.line_addr), event.held_part, event.line_part,
             ReqOp(event.opcode).name, event.tracker, event.line_dirty)
@@ -264,6 +263,7 @@ async def stash_beside_miss(dut, seed, name, offset):
                  len(findings), len(env.errors), [message for _, message in env.errors][:6])
     env.errors[:0] = findings
     env.raise_errors()
+
 
 @cocotb.test()
 @cocotb.parametrize(offset=OFFSETS)
