@@ -21,6 +21,7 @@ module kls_partition #(
     output logic [    kls_pkg::way_width(Cfg)-1:0]                               victim_way_o,
     output logic [                   Cfg.ways-1:0]                               victim_onehot_o,
     output logic [                   Cfg.ways-1:0]                               stale_o,
+    output logic                                                                 at_max_o,
 
     // Replacement update of the requesting partition
     input  logic                                   touch_valid_i,
@@ -210,6 +211,9 @@ module kls_partition #(
 
   // Own lines outside the mask of a partition at its maximum, for the background eviction
   assign stale_o = at_max[req_part_i] ? (own_lines & ~way_mask_q[req_part_i] & ~blocked_i) : '0;
+
+  // Whether the requesting partition is at its maximum, for the lookup of a background eviction
+  assign at_max_o = at_max[req_part_i];
 
   assign tree = repl_i[req_part_i*TreeBits+:TreeBits];
 

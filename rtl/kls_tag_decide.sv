@@ -225,6 +225,7 @@ module kls_tag_decide #(
   way_t                  victim_way;
   way_mask_t             victim_select;
   way_mask_t             stale;
+  logic                  evict_at_max;
   way_t                  evict_way;
   way_mask_t             evict_select;
   logic                  delete_hit;
@@ -261,6 +262,7 @@ module kls_tag_decide #(
       .victim_way_o   (victim_way),
       .victim_onehot_o(victim_select),
       .stale_o        (stale),
+      .at_max_o       (evict_at_max),
       .touch_valid_i  (touch),
       .touch_way_i    (touch_way),
       .repl_o         (repl_next),
@@ -394,6 +396,7 @@ module kls_tag_decide #(
 
   // Resources the pass needs
   logic allocate;
+  logic evict_keep;
   logic no_alloc;
   logic victim_valid;
   logic victim_snoop;
@@ -411,9 +414,15 @@ module kls_tag_decide #(
   assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
   assign io_memory = lookup && io_write && !hit && !allocate;
   assign io_fill = io_send && !data_from_buffer;
-  // Leave a line that is back in its partition's mask when no holder is left to wait for
+  // Leave the line of a background eviction when no holder is left to wait for, if its way is back
+  // in the partition's mask, the line now belongs to another partition, or the partition is below
+  // its maximum
+  // The line can leave the way and come back into it for another partition, as the stash of the
+  // I/O write that dropped it, before the eviction looks it up.
+  assign evict_keep = s3_q.op.background_evict &&
+      (s3_q.evict_in_mask || entry.part != s3_q.alloc_part || !evict_at_max);
   assign allocate = (lookup && alloc && victim_found) ||
-      (delete_hit && (!s3_q.evict_in_mask || held[s3_q.op.way]));
+      (delete_hit && (!evict_keep || held[s3_q.op.way]));
   assign no_alloc = lookup && alloc && !victim_found;
   assign victim_valid = allocate && victim_entry.valid;
   assign victim_snoop = victim_valid && victim_held;
@@ -923,6 +932,26 @@ module kls_tag_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       delete_lookup && commit && delete_hit |-> !held[s3_q.op.way])
   else $error("kls_tag_decide: deletion of way %0d committed while the way is held", s3_q.op.way);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      delete_lookup && s3_q.op.background_evict && commit && allocate |->
+      entry.part == s3_q.alloc_part)
+  else
+    $error(
+        "kls_tag_decide: background eviction of partition %0d takes a line of partition %0d",
+        s3_q.alloc_part,
+        entry.part
+    );
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      delete_fill && s3_q.op.background_evict && commit && entry.valid |->
+      entry.part == s3_q.alloc_part)
+  else
+    $error(
+        "kls_tag_decide: background eviction of partition %0d invalidates a line of partition %0d",
+        s3_q.alloc_part,
+        entry.part
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_commit |-> !blocked[victim_way] && !held[victim_way])

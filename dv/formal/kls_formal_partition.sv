@@ -35,6 +35,7 @@ module kls_formal_partition #(
   logic      [           WayWidth-1:0]       victim_way;
   logic      [               Ways-1:0]       victim_onehot;
   logic      [               Ways-1:0]       stale;
+  logic                                      at_max;
   logic      [Partitions*(Ways-1)-1:0]       repl;
   logic      [         Partitions-1:0][15:0] occupancy;
 
@@ -64,6 +65,7 @@ module kls_formal_partition #(
       .victim_way_o   (victim_way),
       .victim_onehot_o(victim_onehot),
       .stale_o        (stale),
+      .at_max_o       (at_max),
       .touch_valid_i  (touch_valid_i),
       .touch_way_i    (touch_way_i),
       .repl_o         (repl),

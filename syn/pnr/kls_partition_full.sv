@@ -21,6 +21,7 @@ module kls_partition_full
     output logic [    kls_pkg::way_width(Cfg)-1:0]                               victim_way_o,
     output logic [                   Cfg.ways-1:0]                               victim_onehot_o,
     output logic [                   Cfg.ways-1:0]                               stale_o,
+    output logic                                                                 at_max_o,
 
     // Replacement update of the requesting partition
     input  logic                                   touch_valid_i,
