@@ -212,7 +212,7 @@ module kls_partition #(
   // Own lines outside the mask of a partition at its maximum, for the background eviction
   assign stale_o = at_max[req_part_i] ? (own_lines & ~way_mask_q[req_part_i] & ~blocked_i) : '0;
 
-  // Whether the requesting partition is at its maximum, for the lookup of a background eviction
+  // Flag the requesting partition at its maximum, for the lookup of a background eviction
   assign at_max_o = at_max[req_part_i];
 
   assign tree = repl_i[req_part_i*TreeBits+:TreeBits];

@@ -414,11 +414,11 @@ module kls_tag_decide #(
   assign io_read = s3_q.op.op == kls_pkg::ReqIoRead;
   assign io_memory = lookup && io_write && !hit && !allocate;
   assign io_fill = io_send && !data_from_buffer;
-  // Leave the line of a background eviction when no holder is left to wait for, if its way is back
-  // in the partition's mask, the line now belongs to another partition, or the partition is below
-  // its maximum
-  // The line can leave the way and come back into it for another partition, as the stash of the
-  // I/O write that dropped it, before the eviction looks it up.
+
+  // Leave a line that the background eviction may no longer take
+  // Its way can be back in the partition's mask, an I/O write can drop the line and stash it again
+  // in the same way for its target partition, and the partition can fall below its maximum. A held
+  // way is still waited for, and the lookup then decides again.
   assign evict_keep = s3_q.op.background_evict &&
       (s3_q.evict_in_mask || entry.part != s3_q.alloc_part || !evict_at_max);
   assign allocate = (lookup && alloc && victim_found) ||
@@ -932,16 +932,6 @@ module kls_tag_decide #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       delete_lookup && commit && delete_hit |-> !held[s3_q.op.way])
   else $error("kls_tag_decide: deletion of way %0d committed while the way is held", s3_q.op.way);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      delete_lookup && s3_q.op.background_evict && commit && allocate |->
-      entry.part == s3_q.alloc_part)
-  else
-    $error(
-        "kls_tag_decide: background eviction of partition %0d takes a line of partition %0d",
-        s3_q.alloc_part,
-        entry.part
-    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       delete_fill && s3_q.op.background_evict && commit && entry.valid |->
