@@ -327,7 +327,7 @@ A deletion then goes on as follows.
 #. Its fill pass writes the entry invalid, releases the line's occupancy and pool entry and reports EvDeleted. The tracker retires once its writeback entry is committed, and the command is answered with ``DONE``.
 #. When the lookup no longer finds the line in its way, the tracker retires without a change and the deletion starts again with a map pass, which then sees the entry as it is. An entry that the line left invalid is then deleted by that pass, which reports EvDeleted.
 
-A background eviction follows the same path without the map write. A lookup of a partition at its maximum that finds no allowed victim, but own valid lines outside its way mask that no tracker holds, is served with ``no_alloc`` and offers those ways at S4. ``kls_maint`` takes the lowest-numbered one only when it is idle, reads the entry with a map pass and hands a valid line to the maintenance tracker, marked as an eviction in a field of its own (``background_evict``) of the pass record. An entry that the map pass finds invalid or uncorrectable ends the eviction, and a later miss offers the set again. The tracker links behind the requests to the line, and its lookup sleeps on a tracker that holds the way, as a deletion's does. Its fill pass then reports an EvCommit with ``line_valid`` clear that names the evicted line, instead of EvDeleted. When the line has left the way by the lookup, or the way is back in the partition's mask and no longer held, the tracker retires without a change. ``kls_maint`` then reads the set again with a map pass that names the line's partition, whose S4 result offers that partition's own lines outside its mask as a miss would, and evicts the lowest of them, if any. An offer that finds the sequencer busy is dropped, and a later miss offers the way again.
+A background eviction follows the same path without the map write. A lookup of a partition at its maximum that finds no allowed victim, but own valid lines outside its way mask that no tracker holds, is served with ``no_alloc`` and offers those ways at S4. ``kls_maint`` takes the lowest-numbered one only when it is idle, reads the entry with a map pass and hands a valid line to the maintenance tracker, marked as an eviction in a field of its own (``background_evict``) of the pass record. An entry that the map pass finds invalid or uncorrectable ends the eviction, and a later miss offers the set again. The tracker links behind the requests to the line, and its lookup sleeps on a tracker that holds the way, as a deletion's does. Its fill pass then reports an EvCommit with ``line_valid`` clear that names the evicted line, instead of EvDeleted. When its lookup finds that the line has left the way or now belongs to another partition, that the way is back in the partition's mask, or that the partition is below its maximum, the tracker retires without a change. ``kls_maint`` then reads the set again with a map pass that names the eviction's partition, whose S4 result offers that partition's own lines outside its mask as a miss would, and evicts the lowest of them, if any. An offer that finds the sequencer busy is dropped, and a later miss offers the way again.
 
 Budgets
 -------

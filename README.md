@@ -195,8 +195,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - A restore of a way in an uncorrectable map row leaves the entry as it is when it holds a good valid line, although the interface specification says that a restore writes the entry invalid, because invalidating it would drop the line with no writeback and no back-invalidation. A restore of a way that is not deleted changes nothing, as specified. No test restores a way in an uncorrectable map row over a valid line.
 - A background eviction whose tag read finds its entry uncorrectable takes no other way. The lost line still counts in the partition's occupancy, so the partition stays at its maximum until a later miss in that set offers the set again. This was found by reasoning, and no test reaches it.
-- `top_background_evict_stash` fails (a listed known issue). A background eviction can invalidate a line of another partition. Partition 0 at its maximum misses in a set and is served with `no_alloc`, and partition 1 sends an IoWrite of the line in the way offered to the eviction, with itself as target and a stash quota of 1. When the IoWrite is accepted 1 to 13 cycles after the miss, it drops partition 0's copy and stashes the line for partition 1 in the same way, and about 17 cycles after the stash's fill the maintenance tracker invalidates that line (an EvCommit with `line_valid` clear, opcode Delete, `line_part` 0). By the event timing, the eviction read the entry before the drop and waited behind the IoWrite, and its lookup then found the same line in its way without checking the line's partition. This breaks the interface specification (Allocation), because partition 0 is below its maximum after the drop and the line is not its own, and partition 1 loses a stashed line that none of its requests gave up. No data is lost, because the stashed data reaches memory, and core 1's later read of the line misses and returns the IoWrite's data. The test sweeps the IoWrite from 20 cycles before to 20 cycles after the miss, and 13 of the 41 offsets fail. The reference model flags none of them (see the next items).
-- While a background eviction reads the set again after its line left its way, or after its way came back into the mask, the maintenance sequencer stays busy, so deletions and register commands wait and new eviction offers are dropped. By reasoning this repeats at most once for each line of the partition outside its mask while the mask stays as it is, because the partition allocates only inside its mask. No test measures how long the sequencer stays busy.
+- While a background eviction reads the set again after its line left its way or came back into it for another partition, after its way came back into the mask, or after its partition fell below its maximum, the maintenance sequencer stays busy, so deletions and register commands wait and new eviction offers are dropped. By reasoning, while the mask stays as it is and the partition stays at its maximum, this repeats at most once for each line of the partition outside its mask, because the partition allocates only inside its mask. Each time the partition falls below its maximum and reaches it again, one more read of the set can follow. No test measures how long the sequencer stays busy.
 - Three sentences of the interface specification and the register map were found to be looser than the RTL and are not yet reworded: "Configuration changes take effect immediately" (Registers) beside the register map's "in the cycle after the write", "Each operation reads the configuration once", which does not hold for an I/O write that is decided by its completion pass after an earlier pass read the stash configuration, and the register map's `HITS`, which counts a CleanUnique upgrade under a pool pointer (reported with `hit` set) but not one under an owner pointer (reported with no event).
 - As specified, a line lost with an uncorrectable tag entry still counts in its partition's occupancy, and a pool entry it pointed to stays taken until reset, because the entry's partition and pointer cannot be trusted.
 - A deletion lookup that finds its way held now sleeps until the holder retires. `top_review3_delete_sleeps` measures no pipeline slot taken by a deletion that waits for a fill (1,000 hits accepted in 1,000 cycles with and without it). `top_delete_held_way` deletes the way of a line that a ReadUnique waiting for its CompAck or a WriteBack waiting for its pulled data holds, and measures the same for hits to other sets. The ports do not show whether such a deletion looked the way up before it slept, because a deletion's lookup reports no EvCommit.
