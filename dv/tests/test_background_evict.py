@@ -33,6 +33,14 @@ AFTERMATH = 200
 # Cycles watched after a stash for an eviction of its line
 STASH_AFTERMATH = 400
 
+# Cycles for which the ring holds the CompAck of the read that keeps line A busy. Line B
+# leaves EVICTION_BOUND cycles and one IoWrite after the later of the two requests, more than
+# 200 cycles before that CompAck, so an eviction that waits behind the read looks its line up
+# well after B has gone.
+HOLD = 400
+BELOW_OFFSETS = range(-3, 17)
+READER = 2
+
 
 async def start_outside_mask(dut, seed, name, set_index, io, later):
     """Start with partition 0 at its maximum and its three lines of set X outside its way mask.
@@ -265,6 +273,102 @@ async def stash_beside_miss(dut, seed, name, offset):
     env.raise_errors()
 
 
+async def below_max_behind_read(dut, seed, name, offset):
+    """An eviction that waits behind a read of its line takes none once the partition is below its maximum.
+
+    ``PART_LINES.MAX`` of partition 0 is 3, and its lines A, B and C of set X (A in the lowest
+    way, B in the highest) lie outside its way mask. Core 0 sends a ReadShared of a fourth
+    line of X in cycle t, which is answered no_alloc and starts a background eviction, and in
+    cycle t + ``offset`` core 2 of partition 0 reads A, whose CompAck the ring holds HOLD
+    cycles. EVICTION_BOUND cycles after the later request, partition 1 sends an IoWrite of B
+    that is not permitted to stash, so it drops B and goes to memory. An eviction that took
+    its line before B left is allowed, but after B has left no EvCommit may invalidate A or C.
+    """
+    set_index = 780
+    env, own, (fourth,), ways, mask = await start_outside_mask(dut, seed, name, set_index, True, 1)
+    env.model.call("config_settled")
+    entries = dict(model(env).slices[0].entries)
+    by_way = sorted(own, key=lambda line: place_of(env, line)[2])
+    first, kept, leaving = by_way
+    lowest = background_victim(entries, set_index, 0, mask, WAYS)
+    env.log.info("set %d: partition 0 holds A %#x, C %#x and B %#x in ways %s and allocates in mask %#x; "
+                 "the lowest way outside it is %d", set_index, first, kept, leaving, ways, mask, lowest)
+    env.check(place_of(env, first)[2] == lowest, f"line A sits in way {place_of(env, first)[2]}, not in way {lowest}")
+    env.raise_errors()
+
+    # Record when the reader's CompAck reaches the slice
+    comp_acks = []
+    port = env.ports[0]
+    ack_sample = port._on_ack
+
+    def on_ack(core, ident, kind, data, poison, on_sent):
+        if core == READER and kind == Ack.COMP_ACK:
+            comp_acks.append(env.cycle)
+        ack_sample(core, ident, kind, data, poison, on_sent)
+
+    port._on_ack = on_ack
+
+    # Send the miss and the read of A the given number of cycles apart
+    since = env.cycle
+    env.cores[READER].ack_delay = (HOLD, HOLD)
+    miss = env.request(0, RS, fourth, delay=1 + max(0, -offset))
+    read = env.request(READER, RS, first, delay=1 + max(0, offset))
+    await env.until(lambda: read.answered is not None, 1000, "the data response to core 2's read of A")
+    env.cores[READER].ack_delay = None
+    released = env.cycle + HOLD
+
+    # Drop B with an IoWrite once an eviction that did not wait is over
+    await env.until(lambda: miss.accepted is not None, 1000, "the acceptance of the miss")
+    send_at = max(miss.accepted, read.accepted) + EVICTION_BOUND
+    if env.cycle < send_at:
+        await env.cycles(send_at - env.cycle)
+    write = env.io.write(leaving, source=1, target=0)
+    await env.io.wait(write, limit=HOLD)
+    env.log.info("IoWrite of B accepted at %s, outcome %s, dropped %s; core 2's CompAck is due at cycle %d",
+                 write.accepted, write.outcome, write.dropped, released)
+
+    # Let the read retire and give a waiting eviction time to run
+    await env.until(lambda: comp_acks, HOLD + 200, "core 2's CompAck reaching the slice")
+    await env.cycles(EVICTION_BOUND + AFTERMATH)
+    await env.wait(miss, limit=2000)
+    await settle(env)
+
+    # Collect the invalidations of A, B and C since the miss
+    cleared = sorted((event for line in own for event in env.commit_log.get(line, [])
+                      if event.cycle >= since and not event.line_valid and event.set == set_index),
+                     key=lambda event: event.cycle)
+    gone = [event for event in cleared if event.line_addr == leaving]
+    left = gone[0].cycle if gone else None
+    evictions = [event for event in cleared if event.opcode != ReqOp.IO_WRITE]
+    late = [event for event in cleared if event.line_addr != leaving and left is not None and event.cycle > left]
+    no_alloc = [event for event in events(env, 0, EventKind.NO_ALLOC, since) if event.line_addr == fourth]
+    names = {first: "A", kept: "C", leaving: "B"}
+    if not evictions:
+        seen = "no eviction"
+    else:
+        seen = ", ".join(f"eviction of {names[event.line_addr]} at cycle {event.cycle}"
+                         f"{' before' if left is None or event.cycle < left else ' after'} B left"
+                         for event in evictions)
+    env.log.info("offset %+d: miss accepted at %d, no_alloc %s, EvNoAlloc at %s; read of A accepted at %d (%+d), "
+                 "answered at %d, CompAck at %s; B left at %s by %s; invalidations (cycle, line, way, opcode, "
+                 "tracker) %s; %s", offset, miss.accepted, miss.no_alloc, [event.cycle for event in no_alloc],
+                 read.accepted, read.accepted - miss.accepted, read.answered, comp_acks, left,
+                 ReqOp(gone[0].opcode).name if gone else None,
+                 [(event.cycle, names[event.line_addr], event.way, ReqOp(event.opcode).name, event.tracker)
+                  for event in cleared], seen)
+
+    # Compare with the allocation rules
+    env.check(miss.no_alloc, "the miss at the maximum was not answered no_alloc")
+    env.check(len(no_alloc) == 1, f"{len(no_alloc)} EvNoAlloc for the miss at the maximum, 1 expected")
+    env.check(left is not None and left < comp_acks[0],
+              f"B left at cycle {left}, before core 2's CompAck reached the slice at cycle {comp_acks[0]} expected")
+    env.check(len(evictions) <= 1, f"{len(evictions)} evictions for one miss at the maximum")
+    invalidated = ", ".join(f"{names[event.line_addr]} at cycle {event.cycle} in way {event.way}" for event in late)
+    env.check(not late, f"partition 0 was below its maximum from cycle {left}, yet EvCommits invalidated {invalidated}")
+    await check_counters(env, "after the read retired")
+    await env.finish()
+
+
 @cocotb.test()
 @cocotb.parametrize(offset=OFFSETS)
 async def core_read_beside_miss(dut, offset):
@@ -288,3 +392,10 @@ async def io_read_beside_miss(dut, offset):
 async def stash_beside_miss_sweep(dut, offset):
     """Partition 1 stashes the lowest way's line, offset cycles after the miss."""
     await stash_beside_miss(dut, 861 + offset, f"evict_stash_{offset}", offset)
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=BELOW_OFFSETS)
+async def below_max_sweep(dut, offset):
+    """Core 2 reads the lowest way's line, offset cycles after the miss, while line B leaves."""
+    await below_max_behind_read(dut, 901 + offset, f"evict_below_max_{offset}", offset)
