@@ -395,19 +395,21 @@ module kls_tag_decide #(
   );
 
   // Resources the pass needs
-  logic allocate;
-  logic evict_keep;
-  logic no_alloc;
-  logic victim_valid;
-  logic victim_snoop;
-  logic need_wb_evict;
-  logic need_wb_other;
-  logic need_snoop;
-  logic unique_op;
-  logic io_write;
-  logic io_read;
-  logic io_memory;
-  logic io_fill;
+  logic      allocate;
+  way_mask_t own_hits;
+  logic      evict_own;
+  logic      evict_keep;
+  logic      no_alloc;
+  logic      victim_valid;
+  logic      victim_snoop;
+  logic      need_wb_evict;
+  logic      need_wb_other;
+  logic      need_snoop;
+  logic      unique_op;
+  logic      io_write;
+  logic      io_read;
+  logic      io_memory;
+  logic      io_fill;
 
   assign unique_op = s3_q.op.op == kls_pkg::ReqReadUnique || s3_q.op.op == kls_pkg::ReqCleanUnique;
   assign io_write = s3_q.op.op == kls_pkg::ReqIoWrite;
@@ -418,9 +420,12 @@ module kls_tag_decide #(
   // Leave a line that the background eviction may no longer take
   // Its way can be back in the partition's mask, an I/O write can drop the line and stash it again
   // in the same way for its target partition, and the partition can fall below its maximum. A held
-  // way is still waited for, and the lookup then decides again.
+  // way is still waited for, and the lookup then decides again. S2 compared the partitions, and a
+  // rebuilt entry takes the partition of the holder's record.
+  assign own_hits = ahead ? s3_q.own_hits_ahead : s3_q.own_hits;
+  assign evict_own = held_fatal ? s3_q.record_own : own_hits[s3_q.op.way];
   assign evict_keep = s3_q.op.background_evict &&
-      (s3_q.evict_in_mask || entry.part != s3_q.alloc_part || !evict_at_max);
+      (s3_q.evict_in_mask || !evict_own || !evict_at_max);
   assign allocate = (lookup && alloc && victim_found) ||
       (delete_hit && (!evict_keep || held[s3_q.op.way]));
   assign no_alloc = lookup && alloc && !victim_found;

@@ -407,6 +407,15 @@ module kls_tag_pipe #(
     return tag_match;
   endfunction
 
+  // Mark the ways of a row whose entry belongs to a partition
+  function automatic way_mask_t part_ways(tag_entry_t [Ways-1:0] tags, part_t part);
+    way_mask_t match;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      match[way] = tags[way].part == part;
+    end
+    return match;
+  endfunction
+
   // Precompute what S3 would otherwise compare
   // S3 takes the row of S4 when S4 writes its set. That row is the one S3 works on now, changed by
   // its fill or initialization, so the tag is compared with it here as well.
@@ -415,6 +424,7 @@ module kls_tag_pipe #(
   tag_entry_t [Ways-1:0] s3_tags;
   way_mask_t             s3_fatal;
   way_mask_t             s2_hits_ahead;
+  way_mask_t             s2_own_hits_ahead;
   way_mask_t             s2_held;
   logic                  s2_s5_victim;
   logic                  s2_w1_victim;
@@ -460,6 +470,16 @@ module kls_tag_pipe #(
     end
     if (s3_q.valid && s3_q.init) begin
       s2_hits_ahead = '0;
+    end
+  end
+
+  // Find the hits in entries of the operation's own partition, for a background eviction
+  // A fill in S3 writes its way for the partition of the operation there.
+  always_comb begin
+    s2_own_hits_ahead = s2_hits_ahead & part_ways(s3_tags, s2_q.alloc_part);
+    if (s3_q.valid && !s3_q.init && s3_q.op.pass == kls_pkg::PassFill) begin
+      s2_own_hits_ahead[s3_q.op.way] = s2_hits_ahead[s3_q.op.way] &&
+          s3_q.alloc_part == s2_q.alloc_part;
     end
   end
 
@@ -601,6 +621,9 @@ module kls_tag_pipe #(
     s3_d.hits = tag_hits(s2_bypassed.tags, s2_bypassed.fatal, s2_tag);
     s3_d.same_set_ahead = s3_q.set == s2_q.set;
     s3_d.hits_ahead = s2_hits_ahead;
+    s3_d.own_hits = s3_d.hits & part_ways(s2_bypassed.tags, s2_q.alloc_part);
+    s3_d.own_hits_ahead = s2_own_hits_ahead;
+    s3_d.record_own = s2_q.op.line_state.part == s2_q.alloc_part;
     s3_d.way_select = way_mask_t'(1) << s2_q.op.way;
     s3_d.evict_in_mask = s2_q.op.background_evict &&
         part_cfg_i[s2_q.alloc_part].way_mask[s2_q.op.way];
@@ -1076,6 +1099,13 @@ module kls_tag_pipe #(
       s4_q.row.tags, s4_q.row.fatal, s3_q.op.addr[kls_pkg::line_addr_width(Cfg)-1:SetWidth]
   ))
   else $error("kls_tag_pipe: S2 hits on the row of S4 disagree with S4's row");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_q.valid && s4_q.valid && s4_q.write && s3_q.same_set_ahead |->
+      s3_q.own_hits_ahead == (s3_q.hits_ahead & part_ways(
+      s4_q.row.tags, s3_q.alloc_part
+  )))
+  else $error("kls_tag_pipe: S2 own-partition hits on the row of S4 disagree with S4's row");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_q.valid && !s3_q.init |-> s3_q.later_victim ==

@@ -38,6 +38,9 @@
     way_mask_t hits; \
     logic same_set_ahead; \
     way_mask_t hits_ahead; \
+    way_mask_t own_hits; \
+    way_mask_t own_hits_ahead; \
+    logic record_own; \
     way_mask_t way_select; \
     logic evict_in_mask; \
     logic maint_kept; \
