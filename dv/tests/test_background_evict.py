@@ -20,6 +20,7 @@ PARTS = [0, 1, 0, 0, 1, 1, 1, 1]
 MAX_LINES = 3
 OFFSETS = range(-3, 4)
 STASH_OFFSETS = range(-20, 21)
+LOWERED_MAX = 2
 
 # The eviction needs one pass to look its line up and one to invalidate it, each shorter than
 # the 14 cycles from acceptance to data of a read hit, and one SnpInvalidate round trip
@@ -183,7 +184,7 @@ def mark_held(commits):
         held[event.way] = event.line_part if event.line_valid else None
 
 
-async def stash_beside_miss(dut, seed, name, offset):
+async def stash_beside_miss(dut, seed, name, offset, lowered=None):
     """A miss at the maximum starts a background eviction while partition 1 stashes the victim's line.
 
     ``PART_LINES.MAX`` of partition 0 is 3. Core 0 reads three lines of set X and drops them,
@@ -194,8 +195,18 @@ async def stash_beside_miss(dut, seed, name, offset):
     IoWrite drops partition 0's copy, if it is still there, and stashes the line for
     partition 1. No EvCommit may then invalidate a line of partition 1, because no request of
     partition 1 asks for it, and core 1 must find the stashed line in the slice afterwards.
+
+    With ``lowered`` set, ``PART_LINES.MAX`` of partition 0 is then written to that value, so
+    that its three lines (A in the lowest way, B and C in the others) leave it above its
+    maximum, and after the drop of A it is still at its maximum. Only the rule that an
+    eviction takes lines of its own partition then keeps the eviction off partition 1's A.
+    The one miss allows at most one background eviction. It takes A before the IoWrite drops
+    it, or the next such way (the lower of B and C) after that, or no line, because an
+    eviction whose line leaves first need not take another. Every other invalidation in the
+    set comes from the IoWrite.
     """
-    set_index = 700 + offset - STASH_OFFSETS.start
+    base = 700 if lowered is None else 640
+    set_index = base + offset - STASH_OFFSETS.start
     env, own, (fourth,), ways, mask = await start_outside_mask(dut, seed, name, set_index, True, 1)
     env.stop_on_error = False
     env.io.beat_delays = (0, 0)
@@ -203,12 +214,23 @@ async def stash_beside_miss(dut, seed, name, offset):
     # Hand the three ways to partition 1
     outside = 0xFF & ~mask
     await env.regs.set_partition(1, way_mask=outside, stash_quota=1, stash_permit=1 << 1)
+
+    # Leave partition 0 above a lowered maximum
+    if lowered is not None:
+        await env.regs.set_partition(0, max_lines=lowered)
+        occupancy = await env.regs.counter(0, 0, "occupancy")
+        env.log.info("PART_LINES.MAX of partition 0 lowered to %d with OCCUPANCY %d", lowered, occupancy)
+        env.check(occupancy == MAX_LINES and occupancy > lowered,
+                  f"OCCUPANCY of partition 0 reads {occupancy}, {MAX_LINES} expected, above the new maximum {lowered}")
     env.model.call("config_settled")
     entries = dict(model(env).slices[0].entries)
     lowest = background_victim(entries, set_index, 0, mask, WAYS)
+    following = background_victim(entries, set_index, 0, mask, WAYS, busy=(lowest,))
     victim = next(line for line in own if place_of(env, line)[2] == lowest)
+    names = {line: "ABC"[index] for index, line in enumerate(sorted(own, key=lambda line: place_of(env, line)[2]))}
     env.log.info("set %d: partition 0 holds ways %s and allocates in mask %#x, partition 1 in mask %#x; "
-                 "the lowest way outside is %d with line %#x", set_index, ways, mask, outside, lowest, victim)
+                 "the lowest way outside is %d with line %#x, then %d", set_index, ways, mask, outside, lowest,
+                 victim, following)
     env.raise_errors()
 
     # Send the miss and the stash the given number of cycles apart
@@ -229,6 +251,7 @@ async def stash_beside_miss(dut, seed, name, offset):
     fills = [event for event in commits if event.line_valid and event.opcode == ReqOp.IO_WRITE]
     cleared = [event for event in commits if not event.line_valid]
     foreign = [event for event in cleared if event.held_part == 1 and event.opcode != ReqOp.IO_WRITE]
+    evictions = [event for event in cleared if event.opcode != ReqOp.IO_WRITE]
 
     # Look the stashed line up from partition 1
     stashed_place = place_of(env, victim)
@@ -256,6 +279,25 @@ async def stash_beside_miss(dut, seed, name, offset):
               f"stashed line at {stashed_place} of partition {stashed_part} after the eviction window, "
               "in the slice for partition 1 expected")
     env.check(bool(hit), "core 1 missed the stashed line")
+
+    # Allow one eviction of partition 0's lines at the lowered maximum
+    if lowered is not None:
+        dropped = drops[0].cycle if drops else None
+        seen = []
+        for event in evictions:
+            when = "" if dropped is None else " before the drop" if event.cycle < dropped else " after the drop"
+            seen.append(f"eviction of {names.get(event.line_addr, hex(event.line_addr))} in way {event.way} "
+                        f"at cycle {event.cycle}{when}")
+        seen = ", ".join(seen) or "no eviction"
+        env.log.info("offset %+d: IoWrite accepted %+d cycles after the miss, drop of A at %s; %s", offset,
+                     (stash.accepted or 0) - (miss.accepted or 0), dropped, seen)
+        env.check(len(evictions) <= 1, f"{len(evictions)} evictions for one miss at the maximum: "
+                                       f"{[describe(event) for event in evictions]}")
+        for event in evictions:
+            before = event.way == lowest and (dropped is None or event.cycle < dropped)
+            env.check(event.held_part == 0 and (before or event.way == following),
+                      f"eviction {describe(event)}; a line of partition 0 in way {lowest} before the drop of A "
+                      f"at cycle {dropped}, or in way {following}, expected")
     await check_counters(env, "after the stash")
 
     # Run the model's final sweep too, then fail on the findings above
@@ -392,6 +434,13 @@ async def io_read_beside_miss(dut, offset):
 async def stash_beside_miss_sweep(dut, offset):
     """Partition 1 stashes the lowest way's line, offset cycles after the miss."""
     await stash_beside_miss(dut, 861 + offset, f"evict_stash_{offset}", offset)
+
+
+@cocotb.test()
+@cocotb.parametrize(offset=STASH_OFFSETS)
+async def stash_at_max_sweep(dut, offset):
+    """Partition 1 stashes the lowest way's line, offset cycles after the miss, and partition 0 stays at its maximum."""
+    await stash_beside_miss(dut, 941 + offset, f"evict_stash_at_max_{offset}", offset, lowered=LOWERED_MAX)
 
 
 @cocotb.test()
