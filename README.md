@@ -99,8 +99,8 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,286 of 1,315) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 47 of 49 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -112 ps, total negative slack -48.5 ns, worst recovery slack +3042 ps with ideal reset nets, 5.57 M cells (886,966 registers), missed (see below) | `make synth` |
-| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +748.5 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -74 ps, total negative slack -14.7 ns, worst recovery slack +3042 ps with ideal reset nets, 5.57 M cells (887,230 registers), missed (see below) | `make synth` |
+| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +663.1 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
 
 The isolation figure is measured on slice 0 with the same partition contract in both runs. Partition 0 replays 2,000 ReadShareds in a fixed order over 512 lines, two in each of 256 sets, from cores 0 and 4. Each core holds at most four reads (a read until its CompAck has left) and four Evicts, and it evicts every line it receives. The trace is run once to warm its lines and is then measured alone and beside the streams. Partitions 1 to 3 keep ReadShareds of fresh lines at the core port, which takes one in every cycle that partition 0 leaves free, and IoWrites of fresh lines that stash into their own partition at the I/O port, which takes one whenever their ready bits allow. The latency is counted from the acceptance of each read of the trace to its data response. `top_isolation` runs a lighter load (streams over both slices held to eight reads per core, and means that include the first reads of each line) and checks the same limits.
 
@@ -135,20 +135,20 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 | Data sent to CompAck (ring delay of one cycle each way) | 7.0 |
 | CompAck to retirement | 2.0 |
 
-The full-build figures come from one `make synth JOBS=4` run on commit 75ffdb0, whose RTL is that of this tree, which took about 10 minutes with four threads on a loaded machine. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The miss is described in Known issues. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
+The full-build figures come from one `make synth JOBS=3` run on commit a7ff348, whose RTL is that of this tree, which took about 3 minutes with three threads on a machine that also ran tests. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The miss is described in Known issues. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
-| `u_err_queue.slots_q` | -112 ps | `u_err_queue.first_q` |
-| `u_core.u_pipe.s3_q` | +34 ps | `u_core.u_pipe.u_arrays.tag_raw_q` |
-| `u_mem_port.u_wb_buffer.state_q` | +41 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.addr_q` | +95 ps | `u_core.u_pipe.s4_q` |
-| `u_err_queue.first_q` | +144 ps | `u_err_queue.first_q` |
-| `u_core.u_tracker.trk_q` | +185 ps | `u_core.u_tracker.trk_q` |
-| `u_mem_port.u_wb_buffer.newer_q` | +210 ps | `u_core.u_pipe.s4_q` |
-| `u_core.u_tracker.u_wb.copy_idx_q` | +210 ps | `u_data_buf.line_reserved_q` |
-| `u_core.u_pool_credit.held_q` | +219 ps | `u_core.u_pipe.s4_q` |
-| `u_err_queue.count_q` | +235 ps | `u_err_queue.first_q` |
+| `u_err_queue.slots_q` | -74 ps | `u_err_queue.first_q` |
+| `u_core.u_pipe.s4_q` | -71 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.state_q` | -53 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.addr_q` | -11 ps | `u_core.u_pipe.s4_q` |
+| `u_mem_port.u_wb_buffer.newer_q` | +5 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_pool_credit.held_q` | +15 ps | `u_core.u_pipe.s4_q` |
+| `u_err_queue.first_q` | +30 ps | `u_err_queue.first_q` |
+| `u_core.u_pool_credit.outstanding_q` | +47 ps | `u_core.u_pipe.s4_q` |
+| `u_ingress.out_q` | +61 ps | `u_ingress.u_account.nonempty_q` |
+| `u_core.u_tracker.trk_q` | +87 ps | `u_core.u_tracker.link_addr_q` |
 
 ## Layout
 
@@ -164,14 +164,14 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 | `kls_ingress_full` (with the arbiter) | 35,526 | 43,187 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 406 s | proved |
 | `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | +2332.7 ps | +79.2 ps | +2422.1 ps | +65.4 ps | 94 s | proved |
 | `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 80 s | proved |
-| `kls_partition_full` | 4,735 | 7,523 | 9,416 | 0 | 0 | +748.5 ps | +42.1 ps | +1337.0 ps | +36.4 ps | +2203.3 ps | +49.0 ps | +2363.2 ps | +43.5 ps | 121 s | proved |
+| `kls_partition_full` | 4,742 | 7,386 | 9,275 | 0 | 0 | +663.1 ps | +35.9 ps | +1297.1 ps | +34.5 ps | +2287.5 ps | +35.9 ps | +2416.4 ps | +35.1 ps | 50 s | proved |
 | `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 37 s | proved, x as don't care |
 | `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | none | none | none | none | 37 s | proved |
 | `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | none | none | none | none | 37 s | proved |
 | `kls_directory_full` (snoop unit) | 12,625 | 23,119 | 24,601 | 0 | 0 | +1424.8 ps | +72.1 ps | +1674.6 ps | +33.1 ps | +2286.1 ps | +98.5 ps | +2411.9 ps | +55.7 ps | 64 s | proved, x as don't care |
 | `kls_regs_full` (with the state of eight slices) | 91,752 | 125,213 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 277 s | proved, x as don't care |
 
-Every figure was measured by one `make pnr PNR_CORES=3` run of all twelve units on commit 49ed5de, which passed. The sources of the twelve units are the same on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on three cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. The equivalence proofs ran with a wall-clock budget of 3,600 s (`EQUIV_BUDGET_S`), because in an earlier run on that load the proof of `kls_ingress_full` had not finished within the default 900 s. The cells after synthesis come from each unit's synthesis log.
+The row of `kls_partition_full` was measured by `make pnr-unit-kls_partition_full PNR_CORES=2` on commit a7ff348, which passed, and its sources are the same on this tree; its flow time is on two cores of a machine that also ran tests and synthesis. Every other figure was measured by one `make pnr PNR_CORES=3` run of all twelve units on commit 49ed5de, which passed, and the sources of those eleven units are the same on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on three cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. The equivalence proofs ran with a wall-clock budget of 3,600 s (`EQUIV_BUDGET_S`), because in an earlier run on that load the proof of `kls_ingress_full` had not finished within the default 900 s. The cells after synthesis come from each unit's synthesis log.
 
 Units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), because their pins do not fit on the edge of a die sized at 40% utilization.
 
@@ -188,7 +188,7 @@ The units that are still changing have not been laid out: the tag pipeline and t
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full build misses 320 MHz before placement by 112 ps (`make synth`, total negative slack -48.5 ns). All 896 failing endpoints of the build are bits of the error queue's slots (`slots_q`), and the worst path runs from the queue's rotating pointer (`first_q`) to a slot. The same queue built alone as `kls_err_queue_full` in `make pnr` meets the clock by 139 ps in synthesis and by 793.9 ps at the slow corner after layout (see Layout). The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
+- The full build misses 320 MHz before placement by 74 ps (`make synth`, total negative slack -14.7 ns). Its 648 failing endpoints, counted over the eight slices, are bits of the error queue's slots (`slots_q`, 216, worst -74 ps on a path from the queue's rotating pointer `first_q`), of the tag pipeline's S4 register (`s4_q`, 96, worst -71 ps) and of the writeback buffer's address and state registers (`addr_q`, 328, worst -11 ps, and `state_q`, 8, worst -53 ps). The last three start at S4's register, which S3 reads as the row of an operation on the same set, and run through the S3 decision, so S3 of the tag pipeline does not fit the clock in this run. The same error queue built alone as `kls_err_queue_full` in `make pnr` meets the clock by 139 ps in synthesis and by 793.9 ps at the slow corner after layout (see Layout). These slacks move by up to about 250 ps between runs on RTL that differs elsewhere or only in how it is written. On commit 95a7563, before the background eviction's lookup checked the line's partition and the partition's maximum, the build missed by 112 ps, all 896 failing endpoints in `slots_q`, and every path through S3 met by 41 ps or more. With the partition compared in S3 (commit b3e837e) it missed by 67 ps (64 failing endpoints, the worst in the writeback buffer's `newer_q` through S3). A copy of this tree with the same lookup logic written as one sum of products missed by 255 ps in `slots_q` while the paths through S3 met by 103 ps or more, and a copy without the lookup's check of the partition's maximum met the clock by 5 ps. These were runs of `make synth` with two or three threads, the last two on copies outside the tree. Two attempts were made at the clock for this change (the compare in S3, then in S2 as the tree has it), and the miss stays listed with the figure of this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
 - The formal proof of the tracker age order leaves the partitions and weights of the pass picker at zero, so the sharing of the tag pipeline by partition weight is checked by its assertions in simulation alone.
 - The isolation target is met only with a contract that gives the replaying partition room beyond its own load. Run as `top_isolation_full_rate` in a copy of this tree with `REPLAY_WEIGHT` set to 4, the mean slice latency rose by 27.0% (5.53 cycles from admission to the first pass, against 3.26 alone), because 4 of 7 passes at weights 4:1:1:1 is, by reasoning, close to the share that the trace takes alone (4,000 requests in 7,252 cycles). With 8 reserved trackers and entries at weight 4 (and streaming maxima of 13 trackers and 18 entries) it rose by 94.0%, most of it from acceptance to grant (10.54 cycles against 1.00 alone).
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
@@ -203,7 +203,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Sharing between partitions uses the cluster vector: a line takes a pool entry only when the reader belongs to the line's partition.
 - Cluster-vector cases of `top_opcodes` and `top_review2` run with a pool quota of 0, because with the pool their lines go under pool pointers. The pool tests (`top_pool`, `top_pool_random`, `top_model_pool_credit`) and every other top-level test run with the reset quotas.
 - The reference model cannot see admission or credit grants, so it accepts either a pool pointer or the cluster vector wherever the rules allow both. A fallback that should have had a credit is found only by the directed pool tests.
-- The reference model takes every EvCommit with `line_valid` clear that no request explains as a removal, and checks only that no request still uses the line, that its holders were invalidated and the data. It does not check that a background eviction takes a line of a partition at its maximum, outside its mask, in the lowest way that no request uses. It does not compare `line_part` of an invalidating EvCommit with the line's partition either. The background-eviction tests check the evicted way among the partition's own lines outside its mask, and `top_background_evict_stash` checks that no line of partition 1 is invalidated without a request of partition 1.
+- The reference model takes every EvCommit with `line_valid` clear that no request explains as a removal, and checks only that no request still uses the line, that its holders were invalidated and the data. It does not check that a background eviction takes a line of a partition at its maximum, outside its mask, in the lowest way that no request uses. It does not compare `line_part` of an invalidating EvCommit with the line's partition either. The background-eviction tests check the evicted way among the partition's own lines outside its mask. `top_background_evict_stash`, `top_background_evict_stash_at_max` and `top_background_evict_refill` check that no line of partition 1 is invalidated without a request of partition 1, and `top_background_evict_below_max` that an eviction that waited takes no line once its partition is below its maximum.
 - The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
 - The unit testbench of the data buffer flips code words through the macro models of the `fakeregfile_64x64` mapping of each bank, and both it and the top-level hooks take a bank word as four 72-bit code words from bit 0 with the poison bit above them. Another mapping or layout stops the testbench from compiling or flips the wrong bits.
 - `top_dbuf_inject` fails (a listed known issue). The trackers' slots are not connected to the data buffer, so the miss-line and I/O read cases flip slots that were never written and stop there. The W cases flip a word in every writeback slot, and those that no line has reached hold no code word, so they stop as well. With the flip limited to slots that hold a code word, both W cases passed on this tree (corrected and poisoned victim in memory, `ErrBufCorrected` and `ErrBufPoisoned` logged), but the test itself was not changed. Its hooks find the banks under the slice's `u_data_buf` and assume the poison bit above the four code words of a bank word.
