@@ -299,17 +299,22 @@ async def stash_beside_miss(dut, seed, name, offset, lowered=None):
                       f"eviction {describe(event)}; a line of partition 0 in way {lowest} before the drop of A "
                       f"at cycle {dropped}, or in way {following}, expected")
     await check_counters(env, "after the stash")
+    await finish_after_findings(env, f"offset {offset:+d}")
 
-    # Run the model's final sweep too, then fail on the findings above
-    # The finish step stops at the first recorded error, so those findings are set aside while it
-    # runs, so that the log also shows whether the model flags anything on its own.
+
+async def finish_after_findings(env, label):
+    """Run the model's final sweep too, then fail on the findings recorded so far.
+
+    The finish step stops at the first recorded error, so those findings are set aside while it
+    runs, so that the log also shows whether the model flags anything on its own.
+    """
     findings = list(env.errors)
     env.errors.clear()
     try:
         await env.finish()
     except TestFailure:
         pass
-    env.log.info("offset %+d: %d findings of this test, %d of the final sweep and the model %s", offset,
+    env.log.info("%s: %d findings of this test, %d of the final sweep and the model %s", label,
                  len(findings), len(env.errors), [message for _, message in env.errors][:6])
     env.errors[:0] = findings
     env.raise_errors()

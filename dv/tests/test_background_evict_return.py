@@ -9,10 +9,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
-from env import WAYS, EventKind, TestFailure  # noqa: E402
+from env import WAYS, EventKind  # noqa: E402
 from env.build import ReqOp  # noqa: E402
 from kls_model.maintenance import background_victim  # noqa: E402
-from test_background_evict import RS, describe, mark_held, start_outside_mask  # noqa: E402
+from test_background_evict import RS, describe, finish_after_findings, mark_held, start_outside_mask  # noqa: E402
 from test_deletion import check_counters, events, model, place_of  # noqa: E402
 from test_review3 import settle  # noqa: E402
 
@@ -193,20 +193,7 @@ async def refill_beside_miss(dut, seed, name, index, offset, gap):
     if place is not None and part == 1:
         env.check(bool(hit), f"core {CHECKER} of partition 1 missed A, which its partition holds")
     await check_counters(env, "after the refill")
-
-    # Run the model's final sweep too, then fail on the findings above
-    # The finish step stops at the first recorded error, so those findings are set aside while it
-    # runs, so that the log also shows whether the model flags anything on its own.
-    findings = list(env.errors)
-    env.errors.clear()
-    try:
-        await env.finish()
-    except TestFailure:
-        pass
-    env.log.info("offset %+d gap %d: %d findings of this test, %d of the final sweep and the model %s", offset,
-                 gap, len(findings), len(env.errors), [message for _, message in env.errors][:6])
-    env.errors[:0] = findings
-    env.raise_errors()
+    await finish_after_findings(env, f"offset {offset:+d} gap {gap}")
 
 
 @cocotb.test()
