@@ -95,8 +95,8 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
 | Isolation of a warm trace beside three partitions streaming misses and stashes at full rate on its slice | hit rate within 1 point, mean slice latency within 20% | hit rate 100.00% alone and beside, mean slice latency 12.26 and 12.88 cycles (+5.1%), met with the contract below | `make test` (`top_isolation_full_rate`) |
-| Line coverage of `rtl/`, small build | at least 90% | 98.9% (3,670 of 3,712) | `make coverage` |
-| Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,286 of 1,315) | `make coverage` |
+| Line coverage of `rtl/`, small build | at least 90% | 98.9% (3,684 of 3,726) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 97.7% (1,291 of 1,321) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 47 of 49 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -74 ps, total negative slack -14.7 ns, worst recovery slack +3042 ps with ideal reset nets, 5.57 M cells (887,230 registers), missed (see below) | `make synth` |
@@ -194,6 +194,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
 - A tracker keeps one pending deletion of an isolated entry. An I/O write whose held entry is found uncorrectable, dropped and allocated again, and whose new entry is also found uncorrectable before it retires, keeps only the second, so the first entry (invalid and deleted) gets no EvDeleted. This was found by reasoning, and no test reaches it.
 - A restore of a way in an uncorrectable map row leaves the entry as it is when it holds a good valid line, although the interface specification says that a restore writes the entry invalid, because invalidating it would drop the line with no writeback and no back-invalidation. A restore of a way that is not deleted changes nothing, as specified. No test restores a way in an uncorrectable map row over a valid line.
+- The offer of a background eviction names its ways but not its partition, and `kls_maint` takes the partition from the entry that its map pass reads. When a line of another partition takes the offered way in the few cycles between the offer and that read, the eviction runs for that partition, and it takes the line when that partition is at its maximum and the way lies outside that partition's mask, although that partition did not miss. Lines are placed only inside their partition's mask, so only a way-mask change in the same few cycles can leave such a line there. This was found by reasoning, and no test reaches it.
 - A background eviction whose tag read finds its entry uncorrectable takes no other way. The lost line still counts in the partition's occupancy, so the partition stays at its maximum until a later miss in that set offers the set again. This was found by reasoning, and no test reaches it.
 - While a background eviction reads the set again after its line left its way or came back into it for another partition, after its way came back into the mask, or after its partition fell below its maximum, the maintenance sequencer stays busy, so deletions and register commands wait and new eviction offers are dropped. By reasoning, while the mask stays as it is and the partition stays at its maximum, this repeats at most once for each line of the partition outside its mask, because the partition allocates only inside its mask. Each time the partition falls below its maximum and reaches it again, one more read of the set can follow. No test measures how long the sequencer stays busy.
 - Three sentences of the interface specification and the register map were found to be looser than the RTL and are not yet reworded: "Configuration changes take effect immediately" (Registers) beside the register map's "in the cycle after the write", "Each operation reads the configuration once", which does not hold for an I/O write that is decided by its completion pass after an earlier pass read the stash configuration, and the register map's `HITS`, which counts a CleanUnique upgrade under a pool pointer (reported with `hit` set) but not one under an owner pointer (reported with no event).
@@ -225,5 +226,5 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
 - The cover point `full_mem_write_queue` is missed since the writeback entries' data moved into the data buffer, and is listed in `dv/cover/known_misses.txt`. `top_full_w_queue` hit it before that change and still passes. The memory port's write queue now holds committed entries that wait for the buffer's W reader, and by reasoning it holds at most 15 of its 16 places, because the reader always keeps an earlier entry while it refuses a request. This was not traced in simulation.
 - The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
-- A `.ci/run` on a clean clone of this tree (commit 4673ed9) took about 20 minutes on eight cores with no other job on the machine: `make coverage` 506 s for 51 runs, `make test` 420 s for the 131 tests it ran (with 23 unit testbench runs counted from `make coverage`), and the package install, lint, elaboration, mutants and `make formal` together about 3.5 minutes. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI), to which the tests added since add about 15 minutes of one core's time.
+- A `.ci/run` on a clean clone of this tree (commit 97a038d) took about 25 minutes on eight cores with no other job on the machine: `make coverage` 677 s for 51 runs, `make test` 487 s for the 134 tests it ran (with 23 unit testbench runs counted from `make coverage`), and the package install, lint, elaboration, mutants and `make formal` together about 5.5 minutes. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI), to which the tests added since add about 19 minutes of one core's time.
 - `make test` alone, without the runs shared with `make coverage`, took 1,041 s on eight jobs in an earlier CI run, over the ten-minute aim. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. `top_isolation_full_rate` was added after that measurement and took 206 s alone on a loaded machine. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
