@@ -184,6 +184,14 @@ def mark_held(commits):
         held[event.way] = event.line_part if event.line_valid else None
 
 
+def set_commits_since(env, set_index, since):
+    """Return the commits of a set of slice 0 from cycle ``since``, each marked with its way's holder."""
+    history = sorted((event for log in env.commit_log.values() for event in log
+                      if event.slice == 0 and event.set == set_index), key=lambda event: event.cycle)
+    mark_held(history)
+    return [event for event in history if event.cycle >= since]
+
+
 async def stash_beside_miss(dut, seed, name, offset, lowered=None):
     """A miss at the maximum starts a background eviction while partition 1 stashes the victim's line.
 
@@ -243,10 +251,7 @@ async def stash_beside_miss(dut, seed, name, offset, lowered=None):
     await env.cycles(STASH_AFTERMATH)
 
     # Collect the set's commits after the miss
-    history = sorted((event for log in env.commit_log.values() for event in log
-                      if event.slice == 0 and event.set == set_index), key=lambda event: event.cycle)
-    mark_held(history)
-    commits = [event for event in history if event.cycle >= since]
+    commits = set_commits_since(env, set_index, since)
     drops = [event for event in commits if not event.line_valid and event.opcode == ReqOp.IO_WRITE]
     fills = [event for event in commits if event.line_valid and event.opcode == ReqOp.IO_WRITE]
     cleared = [event for event in commits if not event.line_valid]

@@ -12,7 +12,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 from env import WAYS, EventKind  # noqa: E402
 from env.build import ReqOp  # noqa: E402
 from kls_model.maintenance import background_victim  # noqa: E402
-from test_background_evict import RS, describe, finish_after_findings, mark_held, start_outside_mask  # noqa: E402
+from test_background_evict import (  # noqa: E402
+    RS, describe, finish_after_findings, set_commits_since, start_outside_mask)
 from test_deletion import check_counters, events, model, place_of  # noqa: E402
 from test_review3 import settle  # noqa: E402
 
@@ -108,10 +109,7 @@ async def refill_beside_miss(dut, seed, name, index, offset, gap):
     await env.cycles(REFILL_AFTERMATH)
 
     # Collect the set's commits after the miss
-    history = sorted((event for log in env.commit_log.values() for event in log
-                      if event.slice == 0 and event.set == set_index), key=lambda event: event.cycle)
-    mark_held(history)
-    commits = [event for event in history if event.cycle >= since]
+    commits = set_commits_since(env, set_index, since)
     requests = [(ReqOp.READ_SHARED, miss), (ReqOp.IO_WRITE, write), (ReqOp.READ_SHARED, read)]
     cleared = [event for event in commits if not event.line_valid]
     drops = [event for event in cleared if explained_by(event, requests) is write]
