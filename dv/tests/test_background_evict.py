@@ -13,6 +13,7 @@ from env import WAYS, Ack, CoreOp, EventKind, TestFailure, line_in  # noqa: E402
 from env.build import ReqOp  # noqa: E402
 from kls_model.maintenance import background_victim  # noqa: E402
 from test_deletion import check_counters, events, model, place_of  # noqa: E402
+from test_deletion_wait import record_comp_acks  # noqa: E402
 from test_review3 import place_lines, settle, start  # noqa: E402
 
 RS = CoreOp.READ_SHARED
@@ -93,16 +94,7 @@ async def read_beside_miss(dut, seed, name, offset, io):
     env.raise_errors()
 
     # Record when core 1's CompAck reaches the slice
-    comp_acks = []
-    port = env.ports[0]
-    ack_sample = port._on_ack
-
-    def on_ack(core, ident, kind, data, poison, on_sent):
-        if core == 1 and kind == Ack.COMP_ACK:
-            comp_acks.append(env.cycle)
-        ack_sample(core, ident, kind, data, poison, on_sent)
-
-    port._on_ack = on_ack
+    comp_acks = record_comp_acks(env, 0, 1, (Ack.COMP_ACK,))
 
     # Send the miss and the other read the given number of cycles apart
     since = env.cycle
@@ -299,8 +291,8 @@ async def stash_beside_miss(dut, seed, name, offset, lowered=None):
         env.check(len(evictions) <= 1, f"{len(evictions)} evictions for one miss at the maximum: "
                                        f"{[describe(event) for event in evictions]}")
         for event in evictions:
-            before = event.way == lowest and (dropped is None or event.cycle < dropped)
-            env.check(event.held_part == 0 and (before or event.way == following),
+            took_a = event.way == lowest and (dropped is None or event.cycle < dropped)
+            env.check(event.held_part == 0 and (took_a or event.way == following),
                       f"eviction {describe(event)}; a line of partition 0 in way {lowest} before the drop of A "
                       f"at cycle {dropped}, or in way {following}, expected")
     await check_counters(env, "after the stash")
@@ -349,16 +341,7 @@ async def below_max_behind_read(dut, seed, name, offset):
     env.raise_errors()
 
     # Record when the reader's CompAck reaches the slice
-    comp_acks = []
-    port = env.ports[0]
-    ack_sample = port._on_ack
-
-    def on_ack(core, ident, kind, data, poison, on_sent):
-        if core == READER and kind == Ack.COMP_ACK:
-            comp_acks.append(env.cycle)
-        ack_sample(core, ident, kind, data, poison, on_sent)
-
-    port._on_ack = on_ack
+    comp_acks = record_comp_acks(env, 0, READER, (Ack.COMP_ACK,))
 
     # Send the miss and the read of A the given number of cycles apart
     since = env.cycle

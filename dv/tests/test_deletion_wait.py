@@ -23,6 +23,21 @@ HOLDER = 2
 HOLD = 1000
 
 
+def record_comp_acks(env, slice_index, core, kinds):
+    """Return a list that gathers the cycles in which the core's acknowledgements of the kinds reach the slice."""
+    cycles = []
+    port = env.ports[slice_index]
+    ack_sample = port._on_ack
+
+    def on_ack(sender, ident, kind, data, poison, on_sent):
+        if sender == core and kind in kinds:
+            cycles.append(env.cycle)
+        ack_sample(sender, ident, kind, data, poison, on_sent)
+
+    port._on_ack = on_ack
+    return cycles
+
+
 async def deletion_behind_io_write(dut, seed, name, source, target, configure=None, outcome="memory",
                                    dropped=True, repeat=False, deleted_before=False):
     """Delete the way of a line that a ReadUnique and then an IoWrite of the line hold.
@@ -53,16 +68,7 @@ async def deletion_behind_io_write(dut, seed, name, source, target, configure=No
     deleted_way = WAYS - 1 if deleted_before else way
 
     # Record when the holder's CompAck reaches the slice
-    comp_acks = []
-    port = env.ports[slice_index]
-    ack_sample = port._on_ack
-
-    def on_ack(core, ident, kind, data, poison, on_sent):
-        if core == HOLDER and kind in (Ack.COMP_ACK, Ack.COMP_ACK_DATA):
-            comp_acks.append(env.cycle)
-        ack_sample(core, ident, kind, data, poison, on_sent)
-
-    port._on_ack = on_ack
+    comp_acks = record_comp_acks(env, slice_index, HOLDER, (Ack.COMP_ACK, Ack.COMP_ACK_DATA))
 
     # Read the line for ownership and hold the CompAck
     env.cores[HOLDER].ack_delay = (HOLD, HOLD)
