@@ -156,9 +156,20 @@ synth: check-build-full
 # routed in its own work folder, and its routed netlist is proved against the RTL.
 # UNIT_MACROS_<unit> names the memory macros of a unit, which synthesis leaves as black boxes and
 # the equivalence check compares at their pins.
-PNR_UNITS ?= kls_wb_bound_full kls_suspect_full kls_err_queue_full kls_ingress_full \
-  kls_pool_credit_full kls_tag_hazard_full kls_partition_full \
-  kls_delete_full kls_stash_full kls_dir_decide_full kls_directory_full kls_regs_full
+PNR_UNITS ?= \
+  kls_wb_bound_full \
+  kls_suspect_full \
+  kls_err_queue_full \
+  kls_ingress_full \
+  kls_pool_credit_full \
+  kls_tag_hazard_full \
+  kls_partition_full \
+  kls_delete_full \
+  kls_stash_full \
+  kls_dir_decide_full \
+  kls_directory_full \
+  kls_regs_full \
+
 UNIT_MACROS_kls_pool_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
