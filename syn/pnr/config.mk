@@ -17,11 +17,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Memory macros
 # The halo is wider than the platform's 2 um, to leave room for the wires and tie cells at the
-# macros' pin edges, where every M4 track holds a pin.
+# macros' pin edges, where a pin sits on every third M4 track.
 export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
+
+# Pin access of the macros
+# A macro pin is an M4 square of 0.024 um on its edge, with the macro's M4 supply rails 0.024 um
+# behind it. A via from M5 into it needs an M4 patch that reaches the rails, so M5 is kept off the
+# pins and 0.1 um in front of them, and the router enters each pin along M4 from outside.
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))pin_edges.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
