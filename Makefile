@@ -169,8 +169,9 @@ PNR_UNITS ?= \
   kls_dir_decide_full \
   kls_directory_full \
   kls_regs_full \
+  kls_pool_port_full \
 
-UNIT_MACROS_kls_pool_full := fakeregfile_128x64
+UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_CONFIG := syn/pnr/config.mk

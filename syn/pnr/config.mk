@@ -37,14 +37,11 @@ export PLACE_DENSITY = 0.55
 
 # Units of low utilization
 # Units with far more port bits than cell area take a lower utilization that gives the pins enough
-# die edge, about 0.1 um a pin at every second track plus a quarter. The pool takes one too, because
-# at 40% its register-file macros stood about 2 um apart and the router left shorts at their pin
-# edges.
+# die edge, about 0.1 um a pin at every second track plus a quarter.
 UTILIZATION_kls_stash_full = 2
 UTILIZATION_kls_partition_full = 12
 UTILIZATION_kls_dir_decide_full = 20
 UTILIZATION_kls_directory_full = 20
-UTILIZATION_kls_pool_full = 20
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.

@@ -4,4 +4,5 @@ rtl/kls_pkg.sv
 rtl/kls_core_pkg.sv
 rtl/top/kls_llc_full_pkg.sv
 rtl/kls_pool.sv
-syn/pnr/kls_pool_full.sv
+rtl/kls_pool_port.sv
+syn/pnr/kls_pool_port_full.sv
