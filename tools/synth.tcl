@@ -68,8 +68,15 @@ if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""}
 link_design $top
 read_sdc $sdc
 
-# Build and report
-synthesize -effort medium
+# Build, keeping the inner stages where asked
+# The stages guide the equivalence checker and leave the netlist as it is.
+set stage_options {}
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  lappend stage_options -stages $::env(SYNTH_STAGES)
+}
+synthesize -effort medium {*}$stage_options
+
+# Report
 write_netlist $outdir/$top.v
 report_memories
 report_cell_usage

@@ -18,12 +18,14 @@ elab_cmd = $(SYNTH) lint --rules chip --no-latches \
   --top $(1) -f $(2)
 
 # Synthesis of one build, macros as black boxes from their Liberty files
+# Arguments: top, file list, SDC, output folder, and a folder for the inner stages if wanted
 synth_cmd = \
   SYNTH_CELL_LIBS="$(SYN_SLOW_LIBS)" \
   SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
   SYNTH_DONT_USE="$(SYN_DONT_USE)" \
   SYNTH_THREADS=$(JOBS) \
   SYNTH_KEEP_MODULES="$(SYN_KEEP_MODULES)" \
+  SYNTH_STAGES="$(5)" \
   $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(4)
 
 # Equivalence checker and router, for the layout flow
@@ -40,9 +42,11 @@ pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) UNIT=$(2) UNIT_NETLIST=$(abspath $(3)) UNIT_MACROS="$(4)" \
   WORK_HOME=$(abspath $(5)) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) finish
 
-# Equivalence of one routed unit against its RTL
-# Arguments: top, file list, routed netlist, work folder, cell libraries
-equiv_unit_cmd = tools/equiv_unit.sh $(1) $(2) $(3) $(4) $(5)
+# Equivalence of one routed unit against its RTL, on PNR_CORES threads
+# Arguments: top, file list, routed netlist, work folder, cell libraries, and the synthesis stages
+# of its netlist as hints if given
+equiv_unit_cmd = EQUIV_STAGES="$(6)" EQUIV_THREADS=$(PNR_CORES) \
+  tools/equiv_unit.sh $(1) $(2) $(3) $(4) $(5)
 
 # Simulator, synthesized netlist with the ASAP7 cell models, every register from X
 # Arguments: netlist, testbench files, top
