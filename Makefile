@@ -153,7 +153,8 @@ synth: check-build-full
 
 # Layout unit by unit, outside CI
 # Each unit is synthesized alone from a wrapper that sets the full-build parameters, placed and
-# routed in its own work folder, and its routed netlist is proved against the RTL.
+# routed in its own work folder, and its routed netlist is proved against the RTL. Synthesis keeps
+# its inner stages, which guide the equivalence checker's search and are not taken as proof.
 # UNIT_MACROS_<unit> names the memory macros of a unit, which synthesis leaves as black boxes and
 # the equivalence check compares at their pins.
 PNR_UNITS ?= \
@@ -188,7 +189,7 @@ pnr-unit-%:
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*/synth
 	@echo "pnr: $* synthesis, log in $(PNR_DIR)/$*/synth.log"
-	@$(call synth_cmd,$*,syn/pnr/$*.f,$(PNR_SDC),$(PNR_DIR)/$*/synth) \
+	@$(call synth_cmd,$*,syn/pnr/$*.f,$(PNR_SDC),$(PNR_DIR)/$*/synth,$(PNR_DIR)/$*/synth/stages) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/synth.log; exit 1; }
 	@grep "^synth:.*worst \(setup\|recovery\) slack" $(PNR_DIR)/$*/synth.log
 	@echo "pnr: $* place and route, log in $(PNR_DIR)/$*/flow.log"
@@ -198,7 +199,7 @@ pnr-unit-%:
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/flow_seconds; \
 	echo "pnr: $* place and route done in $$(cat $(PNR_DIR)/$*/flow_seconds) s"
 	@$(call equiv_unit_cmd,$*,syn/pnr/$*.f,$(PNR_DIR)/$*/results/asap7/$*/base/6_final.v,$(PNR_DIR)/$*/equiv,$(SYN_SLOW_LIBS) \
-	  $(foreach macro,$(UNIT_MACROS_$*),$(SYN_LIB_DIR)/$(macro).lib))
+	  $(foreach macro,$(UNIT_MACROS_$*),$(SYN_LIB_DIR)/$(macro).lib),$(PNR_DIR)/$*/synth/stages)
 
 # Gate-level simulation from X, outside CI
 # The unit is synthesized as for its layout, and its netlist leaves reset in the simulator with
