@@ -171,6 +171,7 @@ PNR_UNITS ?= \
   kls_directory_full \
   kls_regs_full \
   kls_pool_port_full \
+  kls_maint_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
