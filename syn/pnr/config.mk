@@ -45,7 +45,11 @@ UTILIZATION_kls_directory_full = 20
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
+# After the clock tree, hold is repaired once more with a cap of HOLD_BUFFER_PERCENT of the cells,
+# for units that capture wide ports in registers with no logic in between.
 export HOLD_SLACK_MARGIN = 20
+export HOLD_BUFFER_PERCENT = 60
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
 
 # Corner, routing and cell figures for the summary
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))unit_report.tcl
