@@ -37,7 +37,22 @@ module kls_fifo #(
   assign count_o = count_q;
   assign push_ready_o = !full_o;
   assign pop_valid_o = !empty_o;
-  assign pop_data_o = slots_q[read_ptr_q];
+
+  // Pad the read view to a power of two, so a pointer past the last slot reads a defined value in
+  // every tool
+  localparam int unsigned ViewSlots = 1 << PtrWidth;
+
+  T slot_view[ViewSlots];
+
+  for (genvar slot = 0; slot < ViewSlots; slot++) begin : gen_view
+    if (slot < Depth) begin : gen_used
+      assign slot_view[slot] = slots_q[slot];
+    end else begin : gen_padding
+      assign slot_view[slot] = '0;
+    end
+  end
+
+  assign pop_data_o = slot_view[read_ptr_q];
   assign push = push_valid_i && push_ready_o;
   assign pop = pop_valid_o && pop_ready_i;
 
