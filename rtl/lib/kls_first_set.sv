@@ -10,7 +10,18 @@ module kls_first_set #(
 );
 
   // Isolate the lowest set bit
-  assign onehot_o = vector_i & (~vector_i + Width'(1));
+  // The bits below each position are ORed in log2(Width) steps. An increment of the vector would
+  // give the same pick, but synthesis may build it as a carry chain across the whole vector.
+  logic [Width-1:0] below;
+
+  always_comb begin
+    below = vector_i << 1;
+    for (int unsigned shift = 1; shift < Width; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+  end
+
+  assign onehot_o = vector_i & ~below;
   assign found_o  = |vector_i;
 
   // Encode its position
