@@ -163,6 +163,7 @@ module kls_tracker #(
   localparam int unsigned Ways = Cfg.ways;
   localparam int unsigned SetWidth = kls_pkg::set_width(Cfg);
   localparam int unsigned MaintTracker = Trackers - 1;
+  localparam int unsigned TrackerSlots = 1 << kls_pkg::tracker_width(Cfg);
 
   typedef struct packed {
     kls_core_pkg::trk_state_e state;
@@ -612,13 +613,22 @@ module kls_tracker #(
   // Flag a CompAck of the wrong kind
   // A no-allocate unique read expects CompAckData and every other response a plain CompAck. Either
   // kind still ends the wait, so malformed acks never hang a tracker.
-  logic ack_error_q;
+  logic                    ack_error_q;
+  logic [TrackerSlots-1:0] other_wb_view;
+
+  for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_other_wb_view
+    if (slot < Trackers) begin : gen_used
+      assign other_wb_view[slot] = trk_q[slot].other_wb;
+    end else begin : gen_padding
+      assign other_wb_view[slot] = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_error_q <= 1'b0;
     end else begin
-      ack_error_q <= compack_valid_i && (compack_data_i != trk_q[compack_trk_i].other_wb);
+      ack_error_q <= compack_valid_i && (compack_data_i != other_wb_view[compack_trk_i]);
     end
   end
 
@@ -701,10 +711,24 @@ module kls_tracker #(
       .index_o (pending_index)
   );
 
+  // Pad the record to a power of two, so an index past the last tracker reads a defined value
+  set_t [TrackerSlots-1:0] pending_set_view;
+  way_t [TrackerSlots-1:0] pending_way_view;
+
+  for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_pending_view
+    if (slot < Trackers) begin : gen_used
+      assign pending_set_view[slot] = trk_q[slot].addr[SetWidth-1:0];
+      assign pending_way_view[slot] = pending_way_q[slot];
+    end else begin : gen_padding
+      assign pending_set_view[slot] = '0;
+      assign pending_way_view[slot] = '0;
+    end
+  end
+
   assign pending_valid_o = pending_found;
   assign pending_trk_o   = pending_index;
-  assign pending_set_o   = trk_q[pending_index].addr[SetWidth-1:0];
-  assign pending_way_o   = pending_way_q[pending_index];
+  assign pending_set_o   = pending_set_view[pending_index];
+  assign pending_way_o   = pending_way_view[pending_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -46,6 +46,7 @@ module kls_tracker_order #(
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned TrackerSlots = 1 << kls_pkg::tracker_width(Cfg);
 
   typedef logic [Trackers-1:0][Trackers-1:0] age_t;
 
@@ -153,6 +154,17 @@ module kls_tracker_order #(
       .index_o (retire_index)
   );
 
+  // Pad the parts to a power of two, so an index past the last tracker reads a defined value
+  part_t [TrackerSlots-1:0] part_view;
+
+  for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_part_view
+    if (slot < Trackers) begin : gen_used
+      assign part_view[slot] = parts_i[slot];
+    end else begin : gen_padding
+      assign part_view[slot] = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_q      <= 1'b0;
@@ -161,7 +173,7 @@ module kls_tracker_order #(
     end else begin
       retire_q      <= retire_found;
       retire_trk_q  <= retire_index;
-      retire_part_q <= parts_i[retire_index];
+      retire_part_q <= part_view[retire_index];
     end
   end
 

@@ -55,6 +55,28 @@ module kls_tracker_send #(
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned TrackerSlots = 1 << TrackerWidth;
+
+  // Pad the tracker fields to a power of two, so an index past the last tracker reads a defined
+  // value in every tool
+  core_t [TrackerSlots-1:0] core_view;
+  txn_t [TrackerSlots-1:0] txn_view;
+  kls_pkg::core_data_e [TrackerSlots-1:0] miss_resp_view;
+  logic [TrackerSlots-1:0] no_alloc_view;
+
+  for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_view
+    if (slot < Trackers) begin : gen_used
+      assign core_view[slot] = core_i[slot];
+      assign txn_view[slot] = txn_i[slot];
+      assign miss_resp_view[slot] = miss_resp_i[slot];
+      assign no_alloc_view[slot] = no_alloc_i[slot];
+    end else begin : gen_padding
+      assign core_view[slot] = '0;
+      assign txn_view[slot] = '0;
+      assign miss_resp_view[slot] = kls_pkg::DataShared;
+      assign no_alloc_view[slot] = 1'b0;
+    end
+  end
 
   // Send pulls for WriteBack data
   logic                      pull_valid_q;
@@ -90,8 +112,8 @@ module kls_tracker_send #(
 
   assign pull_valid_o = pull_valid_q;
   assign pull_trk_o   = pull_trk_q;
-  assign pull_core_o  = core_i[pull_trk_q];
-  assign pull_txn_o   = txn_i[pull_trk_q];
+  assign pull_core_o  = core_view[pull_trk_q];
+  assign pull_txn_o   = txn_view[pull_trk_q];
 
   // Send miss lines from the line buffer
   logic                      miss_valid_q;
@@ -127,10 +149,10 @@ module kls_tracker_send #(
 
   assign miss_valid_o = miss_valid_q;
   assign miss_trk_o = miss_trk_q;
-  assign miss_resp_o = miss_resp_i[miss_trk_q];
-  assign miss_no_alloc_o = no_alloc_i[miss_trk_q];
-  assign miss_core_o = core_i[miss_trk_q];
-  assign miss_txn_o = txn_i[miss_trk_q];
+  assign miss_resp_o = miss_resp_view[miss_trk_q];
+  assign miss_no_alloc_o = no_alloc_view[miss_trk_q];
+  assign miss_core_o = core_view[miss_trk_q];
+  assign miss_txn_o = txn_view[miss_trk_q];
 
   // Take pulled write data
   core_wdata_t wdata;

@@ -38,6 +38,31 @@ module kls_tracker_wb #(
   `KLS_SLICE_TYPES(Cfg)
 
   localparam int unsigned Trackers = Cfg.trackers;
+  localparam int unsigned TrackerSlots = 1 << TrackerWidth;
+
+  // Pad the entry fields to a power of two, so an index past the last tracker reads a defined
+  // value in every tool
+  logic [TrackerSlots-1:0] victim_wb_view;
+  wb_idx_t [TrackerSlots-1:0] victim_wb_idx_view;
+  logic [TrackerSlots-1:0] victim_write_view;
+  wb_idx_t [TrackerSlots-1:0] other_wb_idx_view;
+  logic [TrackerSlots-1:0] other_write_view;
+
+  for (genvar slot = 0; slot < TrackerSlots; slot++) begin : gen_view
+    if (slot < Trackers) begin : gen_used
+      assign victim_wb_view[slot] = victim_wb_i[slot];
+      assign victim_wb_idx_view[slot] = victim_wb_idx_i[slot];
+      assign victim_write_view[slot] = victim_write_i[slot];
+      assign other_wb_idx_view[slot] = other_wb_idx_i[slot];
+      assign other_write_view[slot] = other_write_i[slot];
+    end else begin : gen_padding
+      assign victim_wb_view[slot] = 1'b0;
+      assign victim_wb_idx_view[slot] = '0;
+      assign victim_write_view[slot] = 1'b0;
+      assign other_wb_idx_view[slot] = '0;
+      assign other_write_view[slot] = 1'b0;
+    end
+  end
 
   // Commit writeback entries and copy CompAckData lines
   logic    commit_valid_q;
@@ -81,15 +106,15 @@ module kls_tracker_wb #(
       copy_trk_q     <= '0;
     end else begin
       commit_valid_q <= commit_found;
-      if (victim_wb_i[commit_trk]) begin
-        commit_idx_q   <= victim_wb_idx_i[commit_trk];
-        commit_write_q <= victim_write_i[commit_trk];
+      if (victim_wb_view[commit_trk]) begin
+        commit_idx_q   <= victim_wb_idx_view[commit_trk];
+        commit_write_q <= victim_write_view[commit_trk];
       end else begin
-        commit_idx_q   <= other_wb_idx_i[commit_trk];
-        commit_write_q <= other_write_i[commit_trk];
+        commit_idx_q   <= other_wb_idx_view[commit_trk];
+        commit_write_q <= other_write_view[commit_trk];
       end
       copy_valid_q <= copy_found;
-      copy_idx_q   <= other_wb_idx_i[copy_trk];
+      copy_idx_q   <= other_wb_idx_view[copy_trk];
       copy_trk_q   <= copy_trk;
     end
   end
