@@ -172,6 +172,7 @@ PNR_UNITS ?= \
   kls_regs_full \
   kls_pool_port_full \
   kls_maint_full \
+  kls_tracker_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
