@@ -174,6 +174,7 @@ PNR_UNITS ?= \
   kls_maint_full \
   kls_tracker_full \
   kls_mem_port_full \
+  kls_rsp_out_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
