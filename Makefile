@@ -171,6 +171,10 @@ PNR_UNITS ?= \
   kls_directory_full \
   kls_regs_full \
   kls_pool_port_full \
+  kls_maint_full \
+  kls_tracker_full \
+  kls_mem_port_full \
+  kls_rsp_out_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
