@@ -179,12 +179,14 @@ PNR_UNITS ?= \
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
+# Units laid out at once, each on PNR_CORES cores
+PNR_JOBS ?= 3
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/kls_unit.sdc
 
 pnr:
 	@status=0; \
-	for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; done; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
 	python3 syn/pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status
 
