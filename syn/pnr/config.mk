@@ -17,11 +17,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Memory macros
 # The halo is wider than the platform's 2 um, to leave room for the wires and tie cells at the
-# macros' pin edges, where every M4 track holds a pin.
+# macros' pin edges, where a pin sits on every third M4 track.
 export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
+
+# Pin access of the macros
+# A macro pin is an M4 square of 0.024 um on its edge, with the macro's M4 supply rails 0.024 um
+# behind it. A via from M5 into it needs an M4 patch that reaches the rails, so M5 is kept off the
+# pins and 0.1 um in front of them, and the router enters each pin along M4 from outside.
+export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))pin_edges.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
@@ -31,14 +37,11 @@ export PLACE_DENSITY = 0.55
 
 # Units of low utilization
 # Units with far more port bits than cell area take a lower utilization that gives the pins enough
-# die edge, about 0.1 um a pin at every second track plus a quarter. The pool takes one too, because
-# at 40% its register-file macros stood about 2 um apart and the router left shorts at their pin
-# edges.
+# die edge, about 0.1 um a pin at every second track plus a quarter.
 UTILIZATION_kls_stash_full = 2
 UTILIZATION_kls_partition_full = 12
 UTILIZATION_kls_dir_decide_full = 20
 UTILIZATION_kls_directory_full = 20
-UTILIZATION_kls_pool_full = 20
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
