@@ -172,8 +172,10 @@ PNR_UNITS ?= \
   kls_regs_full \
   kls_pool_port_full \
   kls_line_buf_full \
+  kls_data_array_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
+UNIT_MACROS_kls_data_array_full := fakeram7_2048x39
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_CONFIG := syn/pnr/config.mk

@@ -29,9 +29,15 @@ export GDS_ALLOW_EMPTY = fake.*
 # pins and 0.1 um in front of them, and the router enters each pin along M4 from outside.
 export POST_PDN_TCL = $(dir $(DESIGN_CONFIG))pin_edges.tcl
 
+# Macro placement by script
+# A unit with a script of its own has its macros placed by it. The data array uses one, so its 256
+# tiles stand in the order of bank, column and row and each bank's code logic lies among its own
+# tiles, an order that the flow's placer is not given.
+export MACRO_PLACEMENT_TCL = $(wildcard $(dir $(DESIGN_CONFIG))$(UNIT).macros.tcl)
+
 # Floorplan and placement
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO = $(or $(ASPECT_RATIO_$(UNIT)),1)
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
 
@@ -42,6 +48,12 @@ UTILIZATION_kls_stash_full = 2
 UTILIZATION_kls_partition_full = 12
 UTILIZATION_kls_dir_decide_full = 20
 UTILIZATION_kls_directory_full = 20
+
+# Units of macros
+# The data array is nearly all macro area. Its 32 columns of eight tiles, each 166.6 um tall, fit
+# a core about 1.4 times as tall as wide, at the utilization that leaves channels of about 20 um.
+UTILIZATION_kls_data_array_full = 60
+ASPECT_RATIO_kls_data_array_full = 1.4
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
