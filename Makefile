@@ -171,12 +171,15 @@ PNR_UNITS ?= \
   kls_directory_full \
   kls_regs_full \
   kls_pool_port_full \
+  kls_line_buf_full \
+  kls_data_array_full \
   kls_maint_full \
   kls_tracker_full \
   kls_mem_port_full \
   kls_rsp_out_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
+UNIT_MACROS_kls_data_array_full := fakeram7_2048x39
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 # Units laid out at once, each on PNR_CORES cores
