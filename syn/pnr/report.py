@@ -19,6 +19,7 @@ NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 UNROUTED_LINE = re.compile(r"unrouted \S+$")
 CELLS_LINE = re.compile(r"cells logic (\d+) macros (\d+)$")
 ROUTE_VIOLATIONS = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
+UNCOUNTED = re.compile(r"\[WARNING DRT-9916\] (\d+) violation\(s\) among cells")
 DRC_ENTRY = re.compile(r"violation type:")
 DRC_DETAIL = re.compile(r"\s*(srcs:|bbox\s*=|layer\s*:|congestion information)")
 
@@ -91,7 +92,11 @@ def read_drc(log_path, drc_path):
     final = int(counts[-1])
     if final != entries:
         raise ReportError(f"{log_path}: {final} violations, but {entries} in {drc_path}")
-    return final
+
+    # Add the violations that the router leaves out of its count
+    # It warns only where there are some, such as a supply wire across a blockage.
+    uncounted = UNCOUNTED.findall(read_text(log_path))
+    return final + (int(uncounted[-1]) if uncounted else 0)
 
 
 def read_seconds(path):
