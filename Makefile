@@ -169,6 +169,7 @@ PNR_UNITS ?= \
   kls_dir_decide_full \
   kls_directory_full \
   kls_regs_full \
+  kls_io_wdata_full \
 
 UNIT_MACROS_kls_pool_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr
