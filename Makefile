@@ -170,6 +170,7 @@ PNR_UNITS ?= \
   kls_directory_full \
   kls_regs_full \
   kls_io_wdata_full \
+  kls_tag_decide_full \
 
 UNIT_MACROS_kls_pool_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr

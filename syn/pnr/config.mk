@@ -39,6 +39,7 @@ UTILIZATION_kls_partition_full = 12
 UTILIZATION_kls_dir_decide_full = 20
 UTILIZATION_kls_directory_full = 20
 UTILIZATION_kls_pool_full = 20
+UTILIZATION_kls_tag_decide_full = 3
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
