@@ -173,6 +173,7 @@ PNR_UNITS ?= \
   kls_pool_port_full \
   kls_io_wdata_full \
   kls_tag_decide_full \
+  kls_io_rsp_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 PNR_DIR := $(BUILD_DIR)/pnr

@@ -136,7 +136,7 @@ module kls_io_rsp #(
       if (pick_valid) begin
         kind_q  <= pick_kind;
         trk_q   <= pick_trk;
-        txn_q   <= txn_i[pick_trk];
+        txn_q   <= picked_txn(txn_i, pick_onehot);
         beat_q  <= '0;
         after_q <= later_found ? later_above : any_above;
       end
@@ -177,6 +177,18 @@ module kls_io_rsp #(
   end
 
   assign io_rsp_valid_o = busy_q;
+
+  // Read the picked tracker's transaction id through the one-hot pick
+  // An index of six bits could name a tracker past the last one, which leaves the read undefined.
+  function automatic txn_t picked_txn(logic [Trackers-1:0][Cfg.txn_id_width-1:0] txns,
+                                      trk_vec_t onehot);
+    txn_t txn;
+    txn = '0;
+    for (int unsigned index = 0; index < Trackers; index++) begin
+      txn |= txns[index] & {Cfg.txn_id_width{onehot[index]}};
+    end
+    return txn;
+  endfunction
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(io_rsp_ready_i))

@@ -43,6 +43,7 @@ UTILIZATION_kls_partition_full = 12
 UTILIZATION_kls_dir_decide_full = 20
 UTILIZATION_kls_directory_full = 20
 UTILIZATION_kls_tag_decide_full = 3
+UTILIZATION_kls_io_rsp_full = 6
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
