@@ -56,7 +56,7 @@ module kls_ram_1r1w #(
       assign macro_raddr = raddr_i[MacroAddrWidth-1:0];
       assign macro_waddr = waddr_i[MacroAddrWidth-1:0];
     end else begin : gen_one_row
-      assign read_row = '0;
+      assign read_row  = '0;
       assign write_row = '0;
       // Widen the addresses by assignment, since they may already fill the macro
       always_comb begin
@@ -146,7 +146,14 @@ module kls_ram_1r1w #(
     end
 
     // Select the row that was read
-    assign rdata_padded = row_rdata[read_row_q];
+    // A single row is taken as it is, because its one-bit row register could name a second row.
+    if (Rows > 1) begin : gen_row_select
+      assign rdata_padded = row_rdata[read_row_q];
+    end else begin : gen_row_direct
+      logic unused_read_row;
+      assign unused_read_row = read_row_q;
+      assign rdata_padded = row_rdata[0];
+    end
     assign rdata_o = rdata_padded[Width-1:0];
 
     if (PaddedWidth > Width) begin : gen_padding
