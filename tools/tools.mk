@@ -37,10 +37,15 @@ tool-versions:
 	@for tool in $(SIM) $(SYNTH) $(EQUIV) $(ROUTER); do $$tool --version | head -n 1; done
 
 # Layout of one unit by the stock flow, with the router as its OpenROAD
-# Arguments: config, unit, netlist, macros, work folder
+# Arguments: config, unit, netlist, macros, work folder, and a skew limit of the clock tree in ps
+# if wanted
 pnr_flow_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) UNIT=$(2) UNIT_NETLIST=$(abspath $(3)) UNIT_MACROS="$(4)" \
-  WORK_HOME=$(abspath $(5)) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) finish
+  WORK_HOME=$(abspath $(5)) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(PNR_CORES) \
+  $(if $(6),CTS_ARGS="$(ROUTER_CTS_ARGS) -max_skew $(6)") finish
+
+# Clock tree options of the stock flow, which a skew limit extends
+ROUTER_CTS_ARGS = -sink_clustering_enable -repair_clock_nets
 
 # Equivalence of one routed unit against its RTL, on PNR_CORES threads
 # Arguments: top, file list, routed netlist, work folder, cell libraries, and the synthesis stages
