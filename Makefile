@@ -174,8 +174,16 @@ PNR_UNITS ?= \
   kls_io_wdata_full \
   kls_tag_decide_full \
   kls_io_rsp_full \
+  kls_data_buf_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
+UNIT_MACROS_kls_data_buf_full := fakeregfile_64x64
+
+# Skew limits of the clock tree, in ps
+# UNIT_CLOCK_SKEW_<unit> bounds the skew that the tree builder may spend on timing. Left free in the
+# data buffer, it spread the clock over 185 to 480 ps after the clock port, which left more hold to
+# pad at the input ports than the hold repair could insert.
+UNIT_CLOCK_SKEW_kls_data_buf_full := 50
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 PNR_CONFIG := syn/pnr/config.mk
@@ -198,7 +206,7 @@ pnr-unit-%:
 	@grep "^synth:.*worst \(setup\|recovery\) slack" $(PNR_DIR)/$*/synth.log
 	@echo "pnr: $* place and route, log in $(PNR_DIR)/$*/flow.log"
 	@start=$$(date +%s); \
-	$(call pnr_flow_cmd,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth/$*.v,$(UNIT_MACROS_$*),$(PNR_DIR)/$*) \
+	$(call pnr_flow_cmd,$(PNR_CONFIG),$*,$(PNR_DIR)/$*/synth/$*.v,$(UNIT_MACROS_$*),$(PNR_DIR)/$*,$(UNIT_CLOCK_SKEW_$*)) \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/$*/flow.log; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/$*/flow_seconds; \
 	echo "pnr: $* place and route done in $$(cat $(PNR_DIR)/$*/flow_seconds) s"

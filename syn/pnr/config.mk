@@ -44,10 +44,20 @@ UTILIZATION_kls_dir_decide_full = 20
 UTILIZATION_kls_directory_full = 20
 UTILIZATION_kls_tag_decide_full = 3
 UTILIZATION_kls_io_rsp_full = 6
+UTILIZATION_kls_data_buf_full = 30
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
 export HOLD_SLACK_MARGIN = 20
+
+# Hold buffer cap
+# The data buffer takes about 5,000 input bits straight into registers, which sit behind a clock
+# tree of about 320 ps at the slow corner. Their padding needs several times the repair's default
+# cap of a fifth of the cells as buffers, so that unit lifts the cap.
+HOLD_BUFFER_PERCENT_kls_data_buf_full = 100
+export HOLD_BUFFER_PERCENT = $(HOLD_BUFFER_PERCENT_$(UNIT))
+export PRE_CTS_TCL = $(if $(HOLD_BUFFER_PERCENT),$(dir $(DESIGN_CONFIG))hold_buffers.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(PRE_CTS_TCL)
 
 # Corner, routing and cell figures for the summary
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))unit_report.tcl

@@ -1,0 +1,7 @@
++incdir+rtl
+-f rtl/lib/kls_lib.f
+rtl/kls_pkg.sv
+rtl/kls_core_pkg.sv
+rtl/top/kls_llc_full_pkg.sv
+rtl/kls_data_buf.sv
+syn/pnr/kls_data_buf_full.sv
