@@ -174,9 +174,11 @@ PNR_UNITS ?= \
   kls_io_wdata_full \
   kls_tag_decide_full \
   kls_io_rsp_full \
+  kls_tag_arrays_full \
   kls_data_buf_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
+UNIT_MACROS_kls_tag_arrays_full := fakeregfile_128x64
 UNIT_MACROS_kls_data_buf_full := fakeregfile_64x64
 
 # Skew limits of the clock tree, in ps
