@@ -48,6 +48,9 @@ UTILIZATION_kls_stash_full = 2
 UTILIZATION_kls_partition_full = 12
 UTILIZATION_kls_dir_decide_full = 20
 UTILIZATION_kls_directory_full = 20
+UTILIZATION_kls_tag_decide_full = 3
+UTILIZATION_kls_io_rsp_full = 6
+UTILIZATION_kls_data_buf_full = 30
 
 # Units of macros
 # The data array is nearly all macro area. Its 32 columns of eight tiles, each 166.6 um tall, fit
@@ -57,11 +60,21 @@ ASPECT_RATIO_kls_data_array_full = 1.4
 
 # Hold repair
 # A small margin is kept at the fast corner, because hold is repaired before the wires exist.
-# After the clock tree, hold is repaired once more with a cap of HOLD_BUFFER_PERCENT of the cells,
-# for units that capture wide ports in registers with no logic in between.
+# Units that capture wide ports in registers with no logic in between need more hold buffers than
+# the repair's default cap of a fifth of the cells. After the clock tree, hold is repaired once
+# more with a cap of HOLD_BUFFER_PERCENT of the cells.
 export HOLD_SLACK_MARGIN = 20
-export HOLD_BUFFER_PERCENT = 60
-export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+export HOLD_BUFFER_PERCENT = $(or $(HOLD_BUFFER_PERCENT_$(UNIT)),60)
+export POST_CTS_TCL = $(if $(HOLD_BUFFER_PERCENT_$(UNIT)),,$(dir $(DESIGN_CONFIG))hold_repair.tcl)
+
+# Hold buffer cap of a unit
+# The data buffer takes about 5,000 input bits straight into registers, which sit behind a clock
+# tree of about 320 ps at the slow corner. Their padding needs several times the default cap, so
+# that unit passes its own cap to every timing repair of the clock tree and global routing steps,
+# in place of the repair after the clock tree.
+HOLD_BUFFER_PERCENT_kls_data_buf_full = 100
+export PRE_CTS_TCL = $(if $(HOLD_BUFFER_PERCENT_$(UNIT)),$(dir $(DESIGN_CONFIG))hold_buffers.tcl)
+export PRE_GLOBAL_ROUTE_TCL = $(PRE_CTS_TCL)
 
 # Corner, routing and cell figures for the summary
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))unit_report.tcl
