@@ -65,6 +65,12 @@ set_reset_inputs rst_ni
 if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""} {
   set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP_MODULES)
 }
+# Keep every register of the source where the unit asks for it, so the equivalence proof can pair
+# them by name
+if {[info exists ::env(SYNTH_KEEP_REGISTERS)] && $::env(SYNTH_KEEP_REGISTERS) ne ""} {
+  set_register_policy keep
+  set_keep_registers
+}
 link_design $top
 read_sdc $sdc
 

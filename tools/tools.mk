@@ -25,6 +25,7 @@ synth_cmd = \
   SYNTH_DONT_USE="$(SYN_DONT_USE)" \
   SYNTH_THREADS=$(JOBS) \
   SYNTH_KEEP_MODULES="$(SYN_KEEP_MODULES)" \
+  SYNTH_KEEP_REGISTERS="$(SYN_KEEP_REGISTERS)" \
   SYNTH_STAGES="$(5)" \
   $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(4)
 
