@@ -193,6 +193,11 @@ UNIT_MACROS_kls_data_buf_full := fakeregfile_64x64
 # data buffer, it spread the clock over 185 to 480 ps after the clock port, which left more hold to
 # pad at the input ports than the hold repair could insert.
 UNIT_CLOCK_SKEW_kls_data_buf_full := 50
+
+# Units whose synthesis keeps every register of the source
+# The data buffer's proof found no partner for the merged bits of its line counters and gave no
+# answer within its budget, so its registers are kept and pair by name.
+UNIT_KEEP_REGISTERS_kls_data_buf_full := 1
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 # Units laid out at once, each on PNR_CORES cores
@@ -208,6 +213,7 @@ pnr:
 
 pnr-unit-%: JOBS := $(PNR_CORES)
 pnr-unit-%: SYN_KEEP_MODULES :=
+pnr-unit-%: SYN_KEEP_REGISTERS = $(UNIT_KEEP_REGISTERS_$*)
 pnr-unit-%:
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*/synth
