@@ -11,8 +11,9 @@ module kls_partition #(
 
     input part_cfg_t part_cfg_i[Cfg.partitions],
 
-    // Victim choice at S3
+    // Victim choice at S3, and the partition of the operation that enters S3 next
     input  logic [   kls_pkg::part_width(Cfg)-1:0]                               req_part_i,
+    input  logic [   kls_pkg::part_width(Cfg)-1:0]                               next_part_i,
     input  logic [                   Cfg.ways-1:0]                               line_valid_i,
     input  logic [                   Cfg.ways-1:0][kls_pkg::part_width(Cfg)-1:0] line_part_i,
     input  logic [                   Cfg.ways-1:0]                               blocked_i,
@@ -192,6 +193,37 @@ module kls_partition #(
     end
   end
 
+  // Register the maximum flags of the partition that enters S3 next
+  // S3 then picks one of three registered flags with the registered decision of S4, instead of
+  // reading the flags of every partition through the partition mux.
+  logic req_full_q;
+  logic req_full_if_alloc_q;
+  logic req_full_if_release_q;
+  logic req_growing;
+  logic req_shrinking;
+  logic req_at_max;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_full_q            <= 1'b1;
+      req_full_if_alloc_q   <= 1'b1;
+      req_full_if_release_q <= 1'b0;
+    end else begin
+      logic [16:0] count;
+      logic [16:0] max_lines;
+      count = {1'b0, occupancy_next[next_part_i]};
+      max_lines = {1'b0, part_cfg[next_part_i].max_lines};
+      req_full_q            <= count >= max_lines;
+      req_full_if_alloc_q   <= count + 17'd1 >= max_lines;
+      req_full_if_release_q <= count > max_lines;
+    end
+  end
+
+  assign req_growing = alloc_q && alloc_part_q == req_part_i;
+  assign req_shrinking = release_q && release_part_q == req_part_i;
+  assign req_at_max = (req_growing && !req_shrinking) ? req_full_if_alloc_q :
+      (req_shrinking && !req_growing) ? req_full_if_release_q : req_full_q;
+
   // Collect the ways this request may replace
   always_comb begin
     eligible = way_mask_q[req_part_i] & ~blocked_i;
@@ -200,7 +232,7 @@ module kls_partition #(
       unprotected_lines[way] = line_valid_i[way] &&
           (own_lines[way] || !protected_part[line_part_i[way]]);
     end
-    if (at_max[req_part_i]) begin
+    if (req_at_max) begin
       candidates = eligible & own_lines;
     end else if ((eligible & ~line_valid_i) != '0) begin
       candidates = eligible & ~line_valid_i;
@@ -210,10 +242,10 @@ module kls_partition #(
   end
 
   // Own lines outside the mask of a partition at its maximum, for the background eviction
-  assign stale_o = at_max[req_part_i] ? (own_lines & ~way_mask_q[req_part_i] & ~blocked_i) : '0;
+  assign stale_o = req_at_max ? (own_lines & ~way_mask_q[req_part_i] & ~blocked_i) : '0;
 
   // Flag the requesting partition at its maximum, for the lookup of a background eviction
-  assign at_max_o = at_max[req_part_i];
+  assign at_max_o = req_at_max;
 
   assign tree = repl_i[req_part_i*TreeBits+:TreeBits];
 
@@ -323,6 +355,12 @@ module kls_partition #(
           occupancy[part]
       );
   end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_at_max == at_max[req_part_i])
+  else
+    $error(
+        "kls_partition: early maximum flag %b of partition %0d disagrees", req_at_max, req_part_i
+    );
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_valid_i && !(release_valid_i && release_part_i == alloc_part_i) |->

@@ -18,9 +18,10 @@ module kls_tag_decide #(
     output logic [Cfg.partitions-1:0][15:0] occupancy_o,
 
     // Operation in S3, the one in S4, and the row S3 works on
-    input  s3_port_t s3_i,
-    input  s4_port_t s4_i,
-    output s4_port_t s4_o,
+    input  s3_port_t                                s3_i,
+    input  logic     [kls_pkg::part_width(Cfg)-1:0] next_part_i,
+    input  s4_port_t                                s4_i,
+    output s4_port_t                                s4_o,
 
     // Changes since S2
     input logic [         Cfg.trackers-1:0] retire_mask_i,
@@ -254,6 +255,7 @@ module kls_tag_decide #(
       .rst_ni         (rst_ni),
       .part_cfg_i     (part_cfg_i),
       .req_part_i     (s3_q.alloc_part),
+      .next_part_i    (next_part_i),
       .line_valid_i   (line_valid),
       .line_part_i    (line_part),
       .blocked_i      (blocked),

@@ -715,6 +715,7 @@ module kls_tag_pipe #(
       .part_cfg_i      (part_cfg_i),
       .occupancy_o     (occupancy_o),
       .s3_i            (s3_q),
+      .next_part_i     (s2_q.alloc_part),
       .s4_i            (s4_q),
       .s4_o            (s4_d),
       .retire_mask_i   (retire_mask),

@@ -13,7 +13,7 @@ module kls_formal_partition #(
     input logic [         Partitions-1:0][     Ways-1:0] way_mask_i,
     input logic [         Partitions-1:0][         15:0] min_lines_i,
     input logic [         Partitions-1:0][         15:0] max_lines_i,
-    input logic [          PartWidth-1:0]                req_part_i,
+    input logic [          PartWidth-1:0]                next_part_i,
     input logic [               Ways-1:0]                line_valid_i,
     input logic [               Ways-1:0][PartWidth-1:0] line_part_i,
     input logic [               Ways-1:0]                held_i,
@@ -39,6 +39,17 @@ module kls_formal_partition #(
   logic      [Partitions*(Ways-1)-1:0]       repl;
   logic      [         Partitions-1:0][15:0] occupancy;
 
+  // Take the requesting partition one cycle after it is announced, as the tag pipeline does
+  logic      [          PartWidth-1:0]       req_part_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_part_q <= '0;
+    end else begin
+      req_part_q <= next_part_i;
+    end
+  end
+
   // Drive the limits from free inputs
   always_comb begin
     for (int part = 0; part < Partitions; part++) begin
@@ -56,7 +67,8 @@ module kls_formal_partition #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .part_cfg_i     (part_cfg),
-      .req_part_i     (req_part_i),
+      .req_part_i     (req_part_q),
+      .next_part_i    (next_part_i),
       .line_valid_i   (line_valid_i),
       .line_part_i    (line_part_i),
       .blocked_i      (held_i | fatal_i | deleted_i),
@@ -103,7 +115,7 @@ module kls_formal_partition #(
       assert (!deleted_i[victim_way]);
       assert (!fatal_i[victim_way]);
       assert (!held_i[victim_way]);
-      assert (way_mask_q[req_part_i][victim_way]);
+      assert (way_mask_q[req_part_q][victim_way]);
     end
   end
 

@@ -11,8 +11,9 @@ module kls_partition_full
 
     input part_cfg_t part_cfg_i[Cfg.partitions],
 
-    // Victim choice at S3
+    // Victim choice at S3, and the partition of the operation that enters S3 next
     input  logic [   kls_pkg::part_width(Cfg)-1:0]                               req_part_i,
+    input  logic [   kls_pkg::part_width(Cfg)-1:0]                               next_part_i,
     input  logic [                   Cfg.ways-1:0]                               line_valid_i,
     input  logic [                   Cfg.ways-1:0][kls_pkg::part_width(Cfg)-1:0] line_part_i,
     input  logic [                   Cfg.ways-1:0]                               blocked_i,
