@@ -69,42 +69,60 @@ module kls_err_queue #(
     end
   end
 
+  // Count the set bits in a balanced tree of adders
+  // A running sum over the sources left a chain of adders on the path to the slots.
+  function automatic sum_t count_ones(logic [Sources-1:0] bits);
+    sum_t partial[Sources];
+    for (int index = 0; index < Sources; index++) begin
+      partial[index] = sum_t'(bits[index]);
+    end
+    for (int stride = 1; stride < Sources; stride *= 2) begin
+      for (int index = 0; index + stride < Sources; index += 2 * stride) begin
+        partial[index] = partial[index] + partial[index+stride];
+      end
+    end
+    return partial[0];
+  endfunction
+
   // Hand out the free slots in rotating order from the first source
   // The head leaves in every cycle, so its slot is free again for this cycle's reports.
-  assign pop  = (count_q != '0);
+  assign pop = (count_q != '0);
   assign free = sum_t'(Depth) - sum_t'(count_q) + sum_t'(pop);
+  assign offered = count_ones(held_valid_q);
+  assign accepted = (offered < free) ? offered : free;
 
+  // Mark the sources ahead of each source in the rotation
+  // Each bit depends on first_q alone: an earlier source is ahead unless the rotation starts
+  // between the two, and a later one is ahead only if it does.
   always_comb begin
-    source_t position[Sources];
-    sum_t    rank;
-    for (int source = 0; source < Sources; source++) begin
-      position[source] = (source >= int'(first_q)) ? source_t'(source - int'(first_q)) :
-          source_t'(source + Sources - int'(first_q));
-    end
-    offered = '0;
+    logic [Sources-1:0] ahead;
+    sum_t               rank;
     first_next = first_q;
     for (int source = 0; source < Sources; source++) begin
-      rank = '0;
       for (int other = 0; other < Sources; other++) begin
-        rank = rank + sum_t'(held_valid_q[other] && position[other] < position[source]);
+        if (other < source) begin
+          ahead[other] = !(other < int'(first_q) && int'(first_q) <= source);
+        end else begin
+          ahead[other] = source < int'(first_q) && int'(first_q) <= other;
+        end
       end
+      rank = count_ones(held_valid_q & ahead);
       accept[source] = held_valid_q[source] && (rank < free);
       if (held_valid_q[source] && rank == free - 1'b1) begin
         first_next = (source == Sources - 1) ? '0 : source_t'(source + 1);
       end
-      offered = offered + sum_t'(held_valid_q[source]);
     end
   end
 
   // Place the accepted reports in source order
   always_comb begin
-    sum_t order;
-    order = '0;
+    logic [ Sources-1:0] lower;
+    logic [PtrWidth-1:0] order;
     for (int source = 0; source < Sources; source++) begin
-      target[source] = write_ptr_q + PtrWidth'(order);
-      order = order + sum_t'(accept[source]);
+      lower = (Sources)'((1 << source) - 1);
+      order = PtrWidth'(count_ones(accept & lower));
+      target[source] = write_ptr_q + order;
     end
-    accepted = order;
   end
 
   // Steer the accepted reports into their slots
