@@ -72,19 +72,56 @@ module kls_pool_credit #(
   // it is.
   assign spare_base = sum_t'(spare_q) + sum_t'(return_i) + sum_t'(free_i);
 
-  // Work out next cycle's credit bits for both outcomes of this cycle's grant
+  // Register the events and add them to the counters a cycle later
+  // The events come late from the tag pipeline, so they go straight into flops, and the counts
+  // are the registered counts plus the events of the last cycle.
+  part_vec_t                  granted_q;
+  part_vec_t                  returned_q;
+  part_vec_t                  converted_q;
+  part_vec_t                  freed_q;
+  count_t    [Partitions-1:0] held_now;
+  count_t    [Partitions-1:0] outstanding_now;
+
   always_comb begin
-    sum_t use_base;
-    logic room_idle;
-    logic room_granted;
     for (int part = 0; part < Partitions; part++) begin
-      held_d[part] = held_q[part] + count_t'(converted[part]) - count_t'(freed[part]);
-      outstanding_d[part] = outstanding_q[part] + count_t'(granted[part]) -
-          count_t'(returned[part]) - count_t'(converted[part]);
-      use_base = sum_t'(held_q[part]) + sum_t'(outstanding_q[part]) - sum_t'(returned[part]) -
-          sum_t'(freed[part]);
-      room_idle = (use_base < sum_t'(quota_q[part]));
-      room_granted = (use_base + sum_t'(1) < sum_t'(quota_q[part]));
+      held_now[part] = held_q[part] + count_t'(converted_q[part]) - count_t'(freed_q[part]);
+      outstanding_now[part] = outstanding_q[part] + count_t'(granted_q[part]) -
+          count_t'(returned_q[part]) - count_t'(converted_q[part]);
+    end
+  end
+
+  assign held_d = held_now;
+  assign outstanding_d = outstanding_now;
+
+  // Work out next cycle's credit bits for both outcomes of this cycle's grant
+  // The use of the partition is compared with its quota for every count of the returns and frees
+  // ahead of them, for the same reason.
+  always_comb begin
+    sum_t       use_total;
+    logic [3:0] below;
+    logic       room_idle;
+    logic       room_granted;
+    for (int part = 0; part < Partitions; part++) begin
+      use_total = sum_t'(held_now[part]) + sum_t'(outstanding_now[part]);
+      for (int step = 0; step < 4; step++) begin
+        below[step] = use_total + sum_t'(1) - sum_t'(step) < sum_t'(quota_q[part]);
+      end
+      case ({
+        returned[part], freed[part]
+      })
+        2'b00: begin
+          room_idle = below[1];
+          room_granted = below[0];
+        end
+        2'b11: begin
+          room_idle = below[3];
+          room_granted = below[2];
+        end
+        default: begin
+          room_idle = below[2];
+          room_granted = below[1];
+        end
+      endcase
       available_d[part] = (granted[part] ? room_granted : room_idle) &&
           (grant_o ? (spare_base > sum_t'(1)) : (spare_base != '0));
     end
@@ -97,19 +134,27 @@ module kls_pool_credit #(
       quota_q <= '0;
       held_q <= '0;
       outstanding_q <= '0;
+      granted_q <= '0;
+      returned_q <= '0;
+      converted_q <= '0;
+      freed_q <= '0;
       spare_q <= count_t'(Entries);
       available_q <= '0;
     end else begin
       quota_q <= quota_i;
       held_q <= held_d;
       outstanding_q <= outstanding_d;
+      granted_q <= granted;
+      returned_q <= returned;
+      converted_q <= converted;
+      freed_q <= freed;
       spare_q <= count_t'(spare_base - sum_t'(grant_o));
       available_q <= available_d;
     end
   end
 
   assign available_o = available_q;
-  assign held_o = held_q;
+  assign held_o = held_now;
 
 `ifndef SYNTHESIS
   logic   [Partitions-1:0][31:0] use_now;
@@ -124,9 +169,9 @@ module kls_pool_credit #(
     outstanding_total = '0;
     held_total = '0;
     for (int part = 0; part < Partitions; part++) begin
-      use_now[part] = 32'(held_q[part]) + 32'(outstanding_q[part]);
-      outstanding_total += 32'(outstanding_q[part]);
-      held_total += 32'(held_q[part]);
+      use_now[part] = 32'(held_now[part]) + 32'(outstanding_now[part]);
+      outstanding_total += 32'(outstanding_now[part]);
+      held_total += 32'(held_now[part]);
     end
   end
 
@@ -149,9 +194,9 @@ module kls_pool_credit #(
     else $error("kls_pool_credit: partition %0d granted a credit at its quota", part);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         returned[part] || converted[part] |->
-        32'(outstanding_q[part]) >= 32'(returned[part]) + 32'(converted[part]))
+        32'(outstanding_now[part]) >= 32'(returned[part]) + 32'(converted[part]))
     else $error("kls_pool_credit: partition %0d returned a credit it does not hold", part);
-    assert property (@(posedge clk_i) disable iff (!rst_ni) freed[part] |-> held_q[part] != '0)
+    assert property (@(posedge clk_i) disable iff (!rst_ni) freed[part] |-> held_now[part] != '0)
     else $error("kls_pool_credit: partition %0d freed an entry it does not hold", part);
 
     // Check the quota once it has been steady for the two cycles a grant takes to see it
