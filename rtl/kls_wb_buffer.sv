@@ -129,6 +129,12 @@ module kls_wb_buffer #(
   end
 
   // Record the line and its age at reservation
+  // The line and age of the next entry are written whenever that entry is free, because a free
+  // entry's line and age are never read. The late reservation from S3 then only sets the state.
+  logic alloc_free;
+
+  assign alloc_free = state_q[alloc_idx_o] == EntryFree;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_seen_q <= '0;
@@ -141,6 +147,8 @@ module kls_wb_buffer #(
       end
       if (alloc_valid_i) begin
         ack_seen_q[alloc_idx_o] <= 1'b0;
+      end
+      if (alloc_free) begin
         for (int unsigned entry = 0; entry < Entries; entry++) begin
           newer_q[alloc_idx_o][entry] <= (wb_idx_t'(entry) != alloc_idx_o);
           newer_q[entry][alloc_idx_o] <= 1'b0;
@@ -150,7 +158,7 @@ module kls_wb_buffer #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc_valid_i) begin
+    if (alloc_free) begin
       addr_q[alloc_idx_o] <= alloc_addr_i;
     end
   end
