@@ -205,8 +205,8 @@ module kls_maint #(
     rsp_map[MapFatalBit] = result_map_fatal_i;
   end
 
-  function automatic kls_pkg::maint_cmd_t delete_cmd(set_t set, way_t way);
-    return '{op: kls_pkg::MaintDelete, set: set, way: 4'(way)};
+  function automatic kls_pkg::maint_cmd_t command(kls_pkg::maint_op_e op, set_t set, way_t way);
+    return '{op: op, set: 10'(set), way: 4'(way)};
   endfunction
 
   // Run one command at a time
@@ -236,13 +236,13 @@ module kls_maint #(
           isolated_q <= 1'b0;
           discard_q  <= 1'b0;
           if (pending_valid_i) begin
-            cmd_q      <= delete_cmd(pending_set_i, pending_way_i);
+            cmd_q      <= command(kls_pkg::MaintDelete, pending_set_i, pending_way_i);
             answer_q   <= 1'b0;
             isolated_q <= 1'b1;
             keep_trk_q <= pending_trk_i;
             state_q    <= MaintPass;
           end else if (suspect_valid_i) begin
-            cmd_q     <= delete_cmd(suspect_set_i, suspect_way_i);
+            cmd_q     <= command(kls_pkg::MaintDelete, suspect_set_i, suspect_way_i);
             answer_q  <= 1'b0;
             suspect_q <= 1'b1;
             state_q   <= MaintPass;
@@ -256,7 +256,7 @@ module kls_maint #(
             answer_q <= 1'b1;
             state_q  <= MaintPass;
           end else if (evict_valid_i) begin
-            cmd_q    <= '{op: kls_pkg::MaintReadTag, set: evict_set_i, way: 4'(evict_way)};
+            cmd_q    <= command(kls_pkg::MaintReadTag, evict_set_i, evict_way);
             answer_q <= 1'b0;
             evict_q  <= 1'b1;
             state_q  <= MaintPass;
