@@ -12,6 +12,8 @@ create_clock -name clk_i -period $clock_period $clock_port
 # clock-to-output time with its local wiring, so the hold check does not assume a zero delay.
 # The reset port is driven by the block's reset synchronizer, a register, so it takes the same
 # delays, and the recovery and removal checks at the unit's flops are timed from it.
+# The reduced top holds that synchronizer, so there the port reaches only its two flops. Timing
+# them from a register is stricter than the block constraints, which leave that path untimed.
 set input_max [expr {0.2 * $clock_period}]
 set input_min 60
 set inputs [lsearch -inline -all -not -exact [all_inputs] $clock_port]
