@@ -132,7 +132,14 @@ module kls_ram_1rw #(
     end
 
     // Select the row that was read
-    assign rdata_padded = row_rdata[read_row_q];
+    // A single row is taken as it is, because its one-bit row register could name a second row.
+    if (Rows > 1) begin : gen_row_select
+      assign rdata_padded = row_rdata[read_row_q];
+    end else begin : gen_row_direct
+      logic unused_read_row;
+      assign unused_read_row = read_row_q;
+      assign rdata_padded = row_rdata[0];
+    end
     assign rdata_o = rdata_padded[Width-1:0];
 
     if (PaddedWidth > Width) begin : gen_padding
