@@ -153,40 +153,44 @@ synth: check-build-full
 
 # Layout unit by unit, outside CI
 # Each unit is synthesized alone from a wrapper that sets the full-build parameters, placed and
-# routed in its own work folder, and its routed netlist is proved against the RTL. Synthesis keeps
-# its inner stages, which guide the equivalence checker's search and are not taken as proof.
+# routed in its own work folder, and its routed netlist is proved against the RTL. The whole cache
+# is too large for one layout at full size, so kls_llc_reduced lays out the top with its slices and
+# cores at reduced sizes. Synthesis keeps its inner stages, which guide the equivalence checker's
+# search and are not taken as proof.
 # UNIT_MACROS_<unit> names the memory macros of a unit, which synthesis leaves as black boxes and
 # the equivalence check compares at their pins.
 PNR_UNITS ?= \
-  kls_wb_bound_full \
-  kls_suspect_full \
-  kls_err_queue_full \
+  kls_line_buf_full \
+  kls_llc_reduced \
+  kls_data_array_full \
+  kls_regs_full \
+  kls_tracker_full \
+  kls_data_buf_full \
+  kls_tag_arrays_full \
+  kls_tag_decide_full \
   kls_ingress_full \
-  kls_pool_credit_full \
-  kls_tag_hazard_full \
+  kls_mem_port_full \
+  kls_directory_full \
+  kls_rsp_out_full \
   kls_partition_full \
+  kls_err_queue_full \
+  kls_suspect_full \
+  kls_pool_credit_full \
+  kls_pool_port_full \
+  kls_io_rsp_full \
+  kls_wb_bound_full \
+  kls_tag_hazard_full \
   kls_delete_full \
   kls_stash_full \
   kls_dir_decide_full \
-  kls_directory_full \
-  kls_regs_full \
-  kls_pool_port_full \
-  kls_line_buf_full \
-  kls_data_array_full \
   kls_maint_full \
-  kls_tracker_full \
-  kls_mem_port_full \
-  kls_rsp_out_full \
   kls_io_wdata_full \
-  kls_tag_decide_full \
-  kls_io_rsp_full \
-  kls_tag_arrays_full \
-  kls_data_buf_full \
 
 UNIT_MACROS_kls_pool_port_full := fakeregfile_128x64
 UNIT_MACROS_kls_data_array_full := fakeram7_2048x39
 UNIT_MACROS_kls_tag_arrays_full := fakeregfile_128x64
 UNIT_MACROS_kls_data_buf_full := fakeregfile_64x64
+UNIT_MACROS_kls_llc_reduced := fakeram7_128x64 fakeregfile_32x46
 
 # Skew limits of the clock tree, in ps
 # UNIT_CLOCK_SKEW_<unit> bounds the skew that the tree builder may spend on timing. Left free in the
