@@ -27,9 +27,10 @@ module kls_tag_decide_full
     output logic [Cfg.partitions-1:0][15:0] occupancy_o,
 
     // Operation in S3, the one in S4, and the row S3 works on
-    input  s3_t s3_i,
-    input  s4_t s4_i,
-    output s4_t s4_o,
+    input  s3_t                                 s3_i,
+    input  logic [kls_pkg::part_width(Cfg)-1:0] next_part_i,
+    input  s4_t                                 s4_i,
+    output s4_t                                 s4_o,
 
     // Changes since S2
     input logic [         Cfg.trackers-1:0] retire_mask_i,
