@@ -205,13 +205,16 @@ UNIT_KEEP_REGISTERS_kls_data_buf_full := 1
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2
 # Units laid out at once, each on PNR_CORES cores
+# They are started by xargs rather than make -j, because the stock flow's stages must run one at a
+# time and would take make's job slots as leave to run side by side.
 PNR_JOBS ?= 3
 PNR_CONFIG := syn/pnr/config.mk
 PNR_SDC := syn/pnr/kls_unit.sdc
 
 pnr:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I UNIT $(MAKE) --no-print-directory pnr-unit-UNIT \
+	  || status=1; \
 	python3 syn/pnr/report.py --dir $(PNR_DIR) $(PNR_UNITS) || status=1; \
 	exit $$status
 
