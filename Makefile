@@ -199,8 +199,8 @@ UNIT_MACROS_kls_llc_reduced := fakeram7_128x64 fakeregfile_32x46
 UNIT_CLOCK_SKEW_kls_data_buf_full := 50
 
 # Units whose synthesis keeps every register of the source
-# The data buffer's proof found no partner for the merged bits of its line counters and gave no
-# answer within its budget, so its registers are kept and pair by name.
+# The data buffer's proof found no partner for the merged bits of its line counters, so its
+# registers are kept and pair by name. Its proof still gives no answer within its budget.
 UNIT_KEEP_REGISTERS_kls_data_buf_full := 1
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= 2

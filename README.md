@@ -99,7 +99,7 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Branch coverage of `rtl/`, small build | at least 90% | 97.7% (1,291 of 1,321) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 47 of 49 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
-| Full build at 320 MHz, slow corner, before placement | no negative slack | worst setup slack -74 ps, total negative slack -14.7 ns, worst recovery slack +3042 ps with ideal reset nets, 5.57 M cells (887,230 registers), missed (see below) | `make synth` |
+| Full build at 320 MHz, slow corner, before placement | no negative slack | met: worst setup slack +42 ps, total negative slack 0, worst recovery slack +3042 ps with ideal reset nets, 5.56 M cells (887,350 registers) | `make synth` |
 | Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +663.1 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
 
 The isolation figure is measured on slice 0 with the same partition contract in both runs. Partition 0 replays 2,000 ReadShareds in a fixed order over 512 lines, two in each of 256 sets, from cores 0 and 4. Each core holds at most four reads (a read until its CompAck has left) and four Evicts, and it evicts every line it receives. The trace is run once to warm its lines and is then measured alone and beside the streams. Partitions 1 to 3 keep ReadShareds of fresh lines at the core port, which takes one in every cycle that partition 0 leaves free, and IoWrites of fresh lines that stash into their own partition at the I/O port, which takes one whenever their ready bits allow. The latency is counted from the acceptance of each read of the trace to its data response. `top_isolation` runs a lighter load (streams over both slices held to eight reads per core, and means that include the first reads of each line) and checks the same limits.
@@ -135,20 +135,22 @@ A streaming miss holds its tracker for 187.7 cycles on average in `top_targets_f
 | Data sent to CompAck (ring delay of one cycle each way) | 7.0 |
 | CompAck to retirement | 2.0 |
 
-The full-build figures come from one `make synth JOBS=3` run on commit a7ff348, whose RTL is that of this tree, which took about 3 minutes with three threads on a machine that also ran tests. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The miss is described in Known issues. The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
+The full-build figures come from one `make synth JOBS=2` run on commit 3ddbc59, whose RTL is that of this tree, which took about 10 minutes with two threads on a machine that also ran layouts and CI. The slices are kept as modules and built once, and the timing report covers the whole netlist. The block constraints (`syn/kls_llc.sdc`) leave untimed only the paths from `rst_ni` into the reset synchronizer. Recovery is timed from the synchronizer to every asynchronous pin, with the reset nets ideal until placement builds their tree, so the recovery figure holds no tree delay. Removal is a hold check, which synthesis does not time, so removal is checked in the unit layouts alone (see Layout). The ten worst endpoint groups are listed below, each with its worst path. The groups are named in slice 0.
 
 | Endpoint group | Worst slack | Worst path starts at |
 |---|---|---|
-| `u_err_queue.slots_q` | -74 ps | `u_err_queue.first_q` |
-| `u_core.u_pipe.s4_q` | -71 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.state_q` | -53 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.addr_q` | -11 ps | `u_core.u_pipe.s4_q` |
-| `u_mem_port.u_wb_buffer.newer_q` | +5 ps | `u_core.u_pipe.s4_q` |
-| `u_core.u_pool_credit.held_q` | +15 ps | `u_core.u_pipe.s4_q` |
-| `u_err_queue.first_q` | +30 ps | `u_err_queue.first_q` |
-| `u_core.u_pool_credit.outstanding_q` | +47 ps | `u_core.u_pipe.s4_q` |
-| `u_ingress.out_q` | +61 ps | `u_ingress.u_account.nonempty_q` |
-| `u_core.u_tracker.trk_q` | +87 ps | `u_core.u_tracker.link_addr_q` |
+| `u_err_queue.slots_q` | +42 ps | `u_err_queue.first_q` |
+| `u_ingress.out_q` | +43 ps | `u_ingress.u_account.nonempty_q` |
+| `u_ingress.core_slot_q` | +91 ps | `io_req_i` |
+| `u_data_array` macro write data | +192 ps | `u_core.u_pipe.s4_q` |
+| `u_ingress.io_slot_q` | +209 ps | `io_req_i` |
+| `u_core.u_pipe.s4_q` | +213 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_pipe.s3_q` | +253 ps | `u_core.u_pipe.u_arrays.tag_raw_q` |
+| `u_core.u_pipe.u_wb_bound.count_q` | +258 ps | `u_core.u_pipe.s4_q` |
+| `u_core.u_pipe.u_wb_bound.total_q` | +279 ps | `u_core.u_pipe.s4_q` |
+| `u_regs.rdata_q` | +320 ps | `apb_paddr_i` |
+
+The margin is small and moves by up to a few hundred picoseconds with changes of the RTL text elsewhere, so the build is run again after every RTL change. The layout estimate that synthesis prints cannot time paths across the kept slice ports, and its own figure (17 ps short, on the port path from `u_suspect.overflow_count_q` to `suspect_drops_o` of the slice) is not a check.
 
 ## Layout
 
@@ -188,7 +190,6 @@ The units that are still changing have not been laid out: the tag pipeline and t
 Each line is a missing feature, a failing test kept in the suite, a missed target or a weakness found in review, with its reason.
 
 - The line-buffer unit testbench ties off the two I/O write ports, which only the top-level I/O tests reach.
-- The full build misses 320 MHz before placement by 74 ps (`make synth`, total negative slack -14.7 ns). Its 648 failing endpoints, counted over the eight slices, are bits of the error queue's slots (`slots_q`, 216, worst -74 ps on a path from the queue's rotating pointer `first_q`), of the tag pipeline's S4 register (`s4_q`, 96, worst -71 ps) and of the writeback buffer's address and state registers (`addr_q`, 328, worst -11 ps, and `state_q`, 8, worst -53 ps). The last three start at S4's register, which S3 reads as the row of an operation on the same set, and run through the S3 decision, so S3 of the tag pipeline does not fit the clock in this run. The same error queue built alone as `kls_err_queue_full` in `make pnr` meets the clock by 139 ps in synthesis and by 793.9 ps at the slow corner after layout (see Layout). These slacks move by up to about 250 ps between runs on RTL that differs elsewhere or only in how it is written. On commit 95a7563, before the background eviction's lookup checked the line's partition and the partition's maximum, the build missed by 112 ps, all 896 failing endpoints in `slots_q`, and every path through S3 met by 41 ps or more. With the partition compared in S3 (commit b3e837e) it missed by 67 ps (64 failing endpoints, the worst in the writeback buffer's `newer_q` through S3). A copy of this tree with the same lookup logic written as one sum of products missed by 255 ps in `slots_q` while the paths through S3 met by 103 ps or more, and a copy without the lookup's check of the partition's maximum met the clock by 5 ps. These were runs of `make synth` with two or three threads, the last two on copies outside the tree. Two attempts were made at the clock for this change (the compare in S3, then in S2 as the tree has it), and the miss stays listed with the figure of this tree. The flat build of eight slices was stopped by the machine's out-of-memory handler at 13 GB in an earlier run, so `make synth` keeps the slice as a module and builds it once, and the layout estimate that synthesis prints cannot time paths across the slice ports.
 - The formal proof of the tracker age order leaves the partitions and weights of the pass picker at zero, so the sharing of the tag pipeline by partition weight is checked by its assertions in simulation alone.
 - The isolation target is met only with a contract that gives the replaying partition room beyond its own load. Run as `top_isolation_full_rate` in a copy of this tree with `REPLAY_WEIGHT` set to 4, the mean slice latency rose by 27.0% (5.53 cycles from admission to the first pass, against 3.26 alone), because 4 of 7 passes at weights 4:1:1:1 is, by reasoning, close to the share that the trace takes alone (4,000 requests in 7,252 cycles). With 8 reserved trackers and entries at weight 4 (and streaming maxima of 13 trackers and 18 entries) it rose by 94.0%, most of it from acceptance to grant (10.54 cycles against 1.00 alone).
 - Only one corrected hit line waits for its write-back at a time. A data error found while one waits is reported but not written back, so the next read of that line reports it again. Data errors found on victim reads are not written back, because the line leaves.
