@@ -95,12 +95,12 @@ The top-level figures come from `test_targets.py` in `make test`, or from the te
 | Wait of an I/O message in a flood of every source, from the point it falls due | the specification's limit of 189 cycles | 111 cycles from the last R beat of a missed IoRead, 102 from the commit of a stash to its IoRspComp | `make test` (`top_review3_io_flood`) |
 | I/O response beats per cycle, flood of lines on every tracker (unit testbench) | reported only | 1.000 (4000 in 4000 cycles), longest wait 189 cycles | `make test` (`chan_io_rsp`) |
 | Isolation of a warm trace beside three partitions streaming misses and stashes at full rate on its slice | hit rate within 1 point, mean slice latency within 20% | hit rate 100.00% alone and beside, mean slice latency 12.26 and 12.88 cycles (+5.1%), met with the contract below | `make test` (`top_isolation_full_rate`) |
-| Line coverage of `rtl/`, small build | at least 90% | 98.9% (3,684 of 3,726) | `make coverage` |
-| Branch coverage of `rtl/`, small build | at least 90% | 97.7% (1,291 of 1,321) | `make coverage` |
+| Line coverage of `rtl/`, small build | at least 90% | 98.9% (3,738 of 3,780) | `make coverage` |
+| Branch coverage of `rtl/`, small build | at least 90% | 97.8% (1,304 of 1,334) | `make coverage` |
 | Cover points of `doc/testplan.rst` | every one hit | 86 of 88, missed: 2 listed known misses, unreachable by reasoning (see Known issues) | `make coverage` |
 | Mutant rows of `dv/mutants/mutants.tsv` (deliberate test bugs) | every row killed, at most two waived | 47 of 49 killed, the two waived rows (M24 and M33, proved equivalent) survive | `make mutants` |
 | Full build at 320 MHz, slow corner, before placement | no negative slack | met: worst setup slack +42 ps, total negative slack 0, worst recovery slack +3042 ps with ideal reset nets, 5.56 M cells (887,350 registers) | `make synth` |
-| Unit layouts at 320 MHz, slow and fast corners (twelve units, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack | met: 0 unrouted, 0 DRC, worst setup slack +663.1 ps, worst hold slack +25.6 ps, worst recovery slack +1333.7 ps, worst removal slack +33.7 ps, every routed netlist proved equal to its RTL (one proof in a second run, see Layout) | `make pnr` |
+| Unit layouts at 320 MHz, slow and fast corners (24 units at full size and the whole cache at reduced sizes, see Layout) | every net routed, no router DRC violation, no negative setup or hold slack, every routed netlist proved equal to its RTL | missed by 3 units: the data array misses setup by 10,867 ps, the data buffer's proof gives no answer within its budget, and the reduced-size top misses the clock in synthesis by 142.7 ps (see Known issues). The other 22 units met: 0 unrouted, 0 DRC, worst setup slack +89.0 ps, worst hold slack +19.2 ps, each proved equal | `make pnr` |
 
 The isolation figure is measured on slice 0 with the same partition contract in both runs. Partition 0 replays 2,000 ReadShareds in a fixed order over 512 lines, two in each of 256 sets, from cores 0 and 4. Each core holds at most four reads (a read until its CompAck has left) and four Evicts, and it evicts every line it receives. The trace is run once to warm its lines and is then measured alone and beside the streams. Partitions 1 to 3 keep ReadShareds of fresh lines at the core port, which takes one in every cycle that partition 0 leaves free, and IoWrites of fresh lines that stash into their own partition at the I/O port, which takes one whenever their ready bits allow. The latency is counted from the acceptance of each read of the trace to its data response. `top_isolation` runs a lighter load (streams over both slices held to eight reads per core, and means that include the first reads of each line) and checks the same limits.
 
@@ -154,32 +154,53 @@ The margin is small and moves by up to a few hundred picoseconds with changes of
 
 ## Layout
 
-The block is laid out unit by unit, because both builds are far past 40,000 cells (5.57 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/` that sets the full-build configuration, synthesizes it, and places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The equivalence checker then proves the routed netlist equal to the unit's RTL. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router, a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0.
+The block is laid out unit by unit, because both builds are far past 40,000 cells (5.56 M cells in the full build from `make synth`). `make pnr` takes each unit in `PNR_UNITS` through a thin wrapper in `syn/pnr/`, synthesizes it, places and routes it with the stock OpenROAD-flow-scripts flow on ASAP7 from one config (`syn/pnr/config.mk`) and one SDC (`syn/pnr/kls_unit.sdc`), and has the equivalence checker prove the routed netlist equal to the unit's RTL. It lays out `PNR_JOBS` units at a time (three unless you set it), each on `PNR_CORES` cores (two unless you set it). The flow runs with the router as its OpenROAD (see `tools/README.rst`), and its work folders are under `build/pnr/<unit>`. The corner slacks, the recovery and removal slacks and the net and cell counts come from `syn/pnr/unit_report.tcl`, which the flow runs after its final report, and the DRC count from the router's log and DRC report. Finally `syn/pnr/report.py` reads these reports of every unit and prints one table. It fails on a missing report or section, an unparsed line, an unrouted net, a DRC violation left by the router (including those it reports apart from its own count, such as a supply wire across a blockage), a negative setup, hold, recovery or removal slack at either corner, a unit with asynchronous pins but no recovery or removal figure, or a proof that did not end with exit 0. `make pnr` also fails when a unit's synthesis misses the clock.
 
-The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The reset input `rst_ni` takes the same delays as the other inputs, because in the block it is driven by the reset synchronizer, which is a register. Recovery and removal are therefore checked from it at every asynchronous pin of the unit. These checks are part of the setup and hold slacks, and the table also gives them apart. Three units (`kls_tag_hazard_full`, `kls_stash_full` and `kls_dir_decide_full`) have no asynchronous pin, so they have no such check (none in the table). The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
+Every wrapper but one sets the full-build configuration. Together these units hold every module of the design at full size, except the modules that join them: `kls_llc`, `kls_slice`, `kls_core`, `kls_tag_pipe` and the reset synchronizer. Those are covered by `kls_llc_reduced`, the whole cache at the reduced sizes below, so that every module is placed, routed and proved at least once. Each size is the smallest that the RTL accepts while every unit keeps logic of its own. Two slices and two clusters keep the slice and cluster steering, the 16 buffer slots and 64 data rows keep the data buffer and data array in macros, and the sets cover the buffer slots, because an error report gives the slot in its set field.
 
-| Unit (wrapper) | Cells after synthesis | Cells after layout | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC | Removal WC | Recovery BC | Removal BC | Flow time | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `kls_wb_bound_full` | 1,528 | 1,616 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | +2435.3 ps | +74.6 ps | +2473.9 ps | +61.4 ps | 81 s | proved |
-| `kls_suspect_full` (three error ports) | 3,753 | 4,089 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | +2388.1 ps | +33.7 ps | +2453.5 ps | +39.2 ps | 118 s | proved, x as don't care |
-| `kls_err_queue_full` (all error sources) | 2,303 | 3,151 | 3,512 | 0 | 0 | +793.9 ps | +33.1 ps | +2007.6 ps | +35.2 ps | +2444.3 ps | +69.1 ps | +2481.8 ps | +57.0 ps | 108 s | proved |
-| `kls_ingress_full` (with the arbiter) | 35,526 | 43,187 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 406 s | proved |
-| `kls_pool_credit_full` | 3,106 | 3,999 | 4,789 | 0 | 0 | +1384.9 ps | +43.5 ps | +1713.4 ps | +31.4 ps | +2332.7 ps | +79.2 ps | +2422.1 ps | +65.4 ps | 94 s | proved |
-| `kls_tag_hazard_full` | 274 | 499 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 80 s | proved |
-| `kls_partition_full` | 4,742 | 7,386 | 9,275 | 0 | 0 | +663.1 ps | +35.9 ps | +1297.1 ps | +34.5 ps | +2287.5 ps | +35.9 ps | +2416.4 ps | +35.1 ps | 50 s | proved |
-| `kls_delete_full` | 527 | 728 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 37 s | proved, x as don't care |
-| `kls_stash_full` | 492 | 1,255 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | none | none | none | none | 37 s | proved |
-| `kls_dir_decide_full` | 1,996 | 2,392 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | none | none | none | none | 37 s | proved |
-| `kls_directory_full` (snoop unit) | 12,625 | 23,119 | 24,601 | 0 | 0 | +1424.8 ps | +72.1 ps | +1674.6 ps | +33.1 ps | +2286.1 ps | +98.5 ps | +2411.9 ps | +55.7 ps | 64 s | proved, x as don't care |
-| `kls_regs_full` (with the state of eight slices) | 91,752 | 125,213 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 277 s | proved, x as don't care |
+| Slices | Ways | Sets | Cores | Partitions | Pool entries | Trackers | Writeback entries | Pending writes | Ingress entries | Suspect entries |
+|---|---|---|---|---|---|---|---|---|---|---|
+| 2 | 4 | 16 | 8 | 2 | 2 | 8 | 8 | 2 | 4 | 2 |
 
-The row of `kls_partition_full` was measured by `make pnr-unit-kls_partition_full PNR_CORES=2` on commit a7ff348, which passed, and its sources are the same on this tree; its flow time is on two cores of a machine that also ran tests and synthesis. Every other figure was measured by one `make pnr PNR_CORES=3` run of all twelve units on commit 49ed5de, which passed, and the sources of those eleven units are the same on this tree. The cells after layout leave out fill and tap cells. The flow time is the wall time of the place-and-route flow alone on three cores of a shared machine, which ran other jobs at a load average of up to about 25 on eight cores. The equivalence proofs ran with a wall-clock budget of 3,600 s (`EQUIV_BUDGET_S`), because in an earlier run on that load the proof of `kls_ingress_full` had not finished within the default 900 s. The cells after synthesis come from each unit's synthesis log.
+The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of the period and a minimum of 60 ps, and every output a maximum of a fifth of the period and a minimum of -20 ps. The reset input `rst_ni` takes the same delays as the other inputs, because in the block it is driven by the reset synchronizer, which is a register. Recovery and removal are therefore checked from it at every asynchronous pin of the unit. In `kls_llc_reduced` the port reaches only the synchronizer, which is stricter than the block constraints. These checks are part of the setup and hold slacks, and the table also gives them apart. Units with no asynchronous pin have no such check (none in the table). The SDC holds no timing exception. Slack is read at the slow corner (WC, SS libraries) and the fast corner (BC, FF libraries) from the parasitics extracted from the routed layout.
 
-Units with far more port bits than cell area take a lower utilization in `syn/pnr/config.mk` (`UTILIZATION_<unit>`), because their pins do not fit on the edge of a die sized at 40% utilization.
+| Unit (wrapper) | Cells after synthesis | Cells after layout | Macros | Signal nets | Unrouted | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC | Removal WC | Recovery BC | Removal BC | Flow time | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `kls_line_buf_full` | 354,140 | 556,241 | 0 | 560,945 | 0 | 0 | +289.3 ps | +103.9 ps | +1055.2 ps | +35.5 ps | +1833.4 ps | +230.5 ps | +2213.1 ps | +98.9 ps | 3007 s | proved |
+| `kls_llc_reduced` | 396,337 | not placed | 96 | - | - | - | - | - | - | - | - | - | - | - | - | synthesis misses the clock by 142.7 ps |
+| `kls_data_array_full` | 11,218 | 261,102 | 256 | 272,129 | 0 | 32 | -10867.3 ps | -49.3 ps | -5100.7 ps | -156.3 ps | +1354.5 ps | +1058.1 ps | +2047.4 ps | +425.5 ps | 1043 s | proved |
+| `kls_regs_full` | 91,752 | 125,213 | 0 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 549 s | proved, x as don't care |
+| `kls_tracker_full` | 84,878 | 119,050 | 0 | 122,490 | 0 | 0 | +694.5 ps | +85.9 ps | +1301.9 ps | +39.9 ps | +985.9 ps | +167.5 ps | +1809.0 ps | +76.9 ps | 391 s | proved, x as don't care |
+| `kls_data_buf_full` | 69,445 | 150,099 | 20 | 157,458 | 0 | 0 | +835.5 ps | +78.2 ps | +1381.7 ps | +29.1 ps | +1614.9 ps | +192.8 ps | +2091.3 ps | +97.3 ps | 497 s | exit 2 |
+| `kls_tag_arrays_full` | 14,687 | 66,785 | 168 | 89,451 | 0 | 0 | +137.3 ps | +32.3 ps | +1388.6 ps | +55.5 ps | none | none | none | none | 477 s | proved |
+| `kls_tag_decide_full` | 13,212 | 23,798 | 0 | 28,156 | 0 | 0 | +89.0 ps | +46.6 ps | +973.2 ps | +43.1 ps | +1643.4 ps | +218.2 ps | +2108.7 ps | +109.0 ps | 656 s | proved |
+| `kls_ingress_full` | 35,526 | 43,187 | 0 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 213 s | proved |
+| `kls_mem_port_full` | 30,463 | 44,773 | 0 | 46,690 | 0 | 0 | +1031.5 ps | +52.7 ps | +1467.3 ps | +27.9 ps | +2290.8 ps | +76.1 ps | +2419.6 ps | +52.9 ps | 532 s | proved, x as don't care |
+| `kls_directory_full` | 12,625 | 22,756 | 0 | 24,238 | 0 | 0 | +1392.1 ps | +72.0 ps | +1646.0 ps | +33.1 ps | +2282.9 ps | +102.2 ps | +2409.4 ps | +57.5 ps | 90 s | proved, x as don't care |
+| `kls_rsp_out_full` | 17,528 | 34,389 | 0 | 36,554 | 0 | 0 | +1721.0 ps | +84.6 ps | +1801.0 ps | +40.2 ps | +2384.4 ps | +101.0 ps | +2464.8 ps | +56.4 ps | 106 s | proved, x as don't care |
+| `kls_partition_full` | 4,177 | 6,772 | 0 | 8,446 | 0 | 0 | +853.5 ps | +45.2 ps | +1385.6 ps | +36.7 ps | +2218.1 ps | +55.5 ps | +2378.4 ps | +43.7 ps | 359 s | proved |
+| `kls_err_queue_full` | 2,289 | 3,118 | 0 | 3,479 | 0 | 0 | +1084.8 ps | +40.5 ps | +2142.9 ps | +41.6 ps | +2382.2 ps | +63.4 ps | +2449.2 ps | +58.4 ps | 274 s | proved |
+| `kls_suspect_full` | 3,753 | 4,089 | 0 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | +2388.1 ps | +33.7 ps | +2453.5 ps | +39.2 ps | 56 s | proved, x as don't care |
+| `kls_pool_credit_full` | 3,996 | 4,953 | 0 | 5,735 | 0 | 0 | +1430.1 ps | +38.8 ps | +1712.9 ps | +35.9 ps | +2278.1 ps | +71.1 ps | +2404.0 ps | +57.6 ps | 229 s | proved |
+| `kls_pool_port_full` | 2,199 | 4,210 | 16 | 7,120 | 0 | 0 | +1060.0 ps | +61.9 ps | +1484.2 ps | +19.2 ps | +2175.0 ps | +148.8 ps | +2346.7 ps | +95.8 ps | 285 s | proved |
+| `kls_io_rsp_full` | 1,711 | 3,763 | 0 | 5,335 | 0 | 0 | +1285.7 ps | +33.7 ps | +1681.2 ps | +41.5 ps | +2404.2 ps | +33.7 ps | +2454.8 ps | +41.5 ps | 61 s | proved |
+| `kls_wb_bound_full` | 1,528 | 1,616 | 0 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | +2435.3 ps | +74.6 ps | +2473.9 ps | +61.4 ps | 44 s | proved |
+| `kls_tag_hazard_full` | 274 | 499 | 0 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 38 s | proved |
+| `kls_delete_full` | 527 | 728 | 0 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 45 s | proved, x as don't care |
+| `kls_stash_full` | 492 | 1,255 | 0 | 1,982 | 0 | 0 | +969.2 ps | +167.0 ps | +1440.6 ps | +102.2 ps | none | none | none | none | 44 s | proved |
+| `kls_dir_decide_full` | 1,996 | 2,392 | 0 | 2,716 | 0 | 0 | +1079.5 ps | +46.6 ps | +1493.1 ps | +43.1 ps | none | none | none | none | 45 s | proved |
+| `kls_maint_full` | 696 | 999 | 0 | 1,325 | 0 | 0 | +1675.2 ps | +27.0 ps | +1778.8 ps | +38.0 ps | +2356.5 ps | +50.1 ps | +2427.3 ps | +54.3 ps | 201 s | proved, x as don't care |
+| `kls_io_wdata_full` | 768 | 633 | 0 | 968 | 0 | 0 | +1056.8 ps | +44.2 ps | +1484.9 ps | +39.3 ps | +2438.1 ps | +61.8 ps | +2478.2 ps | +60.8 ps | 205 s | proved |
 
-A unit with memory macros names them in `UNIT_MACROS_<unit>` in the Makefile. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The sharer pool `kls_pool_full` holds 16 `fakeregfile_128x64` macros (the vector and spill arrays, eight rows each). It does not route clean (see Known issues), so it is left out of `PNR_UNITS`, and `make pnr-unit-kls_pool_full` runs it alone and fails at the flow's final report.
+The settings that differ between units are in `syn/pnr/config.mk` and the Makefile, each with its reason:
 
-The units that are still changing have not been laid out: the tag pipeline and tag decision, the trackers, the memory port, the writeback, line and data buffers, the response and I/O units and the maintenance unit. Neither have the data array with its 256 macros, the slice and the top.
+- Units with far more port bits than cell area take a lower utilization (`UTILIZATION_<unit>`), because their pins do not fit on the edge of a die sized at 40% utilization.
+- A unit with memory macros names them in `UNIT_MACROS_<unit>`. Synthesis keeps them as black boxes from their Liberty files, the config adds their LEF and Liberty files to the flow and to both corners, and the equivalence check compares them at their pins alone, so the contents of a macro are not checked. The macros stand in a 6 um halo. After the power grid, `syn/pnr/pin_edges.tcl` keeps M5 off each macro's pin column and 0.1 um in front of it, except where a supply stripe already covers it, so the router enters every pin along M4. Without it the sharer pool's register files left 594 router DRC violations at their pin edges.
+- The data array's 256 macros are placed by `syn/pnr/kls_data_array_full.macros.tcl` in strips of facing pairs, in a core 1.4 times as tall as wide.
+- After the clock tree, hold is repaired once more with a cap of 60% of the cells as buffers (`syn/pnr/hold_repair.tcl`), for units whose registers take wide ports with no logic in between. The data buffer passes a cap of its own (100%) to every repair of the clock tree and global routing steps (`syn/pnr/hold_buffers.tcl`), and bounds the skew of its clock tree to 50 ps (`UNIT_CLOCK_SKEW_<unit>`).
+- The data buffer's synthesis keeps every register of the source (`UNIT_KEEP_REGISTERS_<unit>`), so that the proof pairs them by name.
+
+Each row comes from `make pnr` or `make pnr-unit-<unit>` with `PNR_CORES=2`, on a commit whose sources and settings for that unit are those of this tree (the later changes to the config and the Makefile do nothing in that unit), on a machine that ran other layouts and CI at a load average of about 15 to 25 on eight cores. The flow times are wall times of the place-and-route flow alone on that load. The rows of `kls_tag_decide_full`, `kls_mem_port_full`, `kls_partition_full`, `kls_err_queue_full`, `kls_pool_credit_full`, `kls_maint_full`, `kls_io_wdata_full` and `kls_pool_port_full` come from one `make pnr` of those units on commit 7c1f8fd, which passed. `kls_llc_reduced` was run on commit 0fb3205 and stopped at synthesis. `kls_data_buf_full` was run on commit bace3eb, `kls_tag_arrays_full` on 558ce00, `kls_data_array_full` on 26cbf75, `kls_line_buf_full` on f53ef12, before the second hold repair after the clock tree entered the config, and `kls_io_rsp_full` on 10425f6. The other eleven rows come from one `make pnr` of the then 17 units on commit aaec19b, which passed. The DRC count of `kls_data_array_full` holds 32 violations that the router reported apart from its own count, which `syn/pnr/report.py` now adds. No plain `make pnr` of all 25 units has been run on this tree. The cells after layout leave out fill and tap cells, and the cells after synthesis come from each unit's synthesis log.
 
 ### Gate-level simulation from X
 
@@ -214,11 +235,13 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The slice keeps only the writeback entries' data in the data buffer `kls_data_buf` (architecture, Data buffer). The trackers' slots are not connected, so the trackers' lines stay in the flops of `kls_line_buf` (about 49,000 flops per slice with 48-to-1 line muxes), the buffer's core data and I/O readers are unused, copies from a tracker into a writeback entry are made by the commit unit and not by a pipeline pass, and only one corrected hit line waits for its write-back at a time. A read that forwards from a writeback entry reads the entry at S2 and corrects the line at S3 into a register, as planned. The new copy and victim paths were run with the top-level suite on the small build, and the full build was not synthesized with the buffer.
 - Several files are past the guideline of about 600 lines per file after the sharer pool, the I/O path and line deletion were added: `kls_tag_pipe` (about 1,030 lines), `kls_slice` (1,180), `kls_tracker` (950), `kls_tag_decide` (790), `kls_mem_port` (750) and `kls_core` (610). They are not split yet. `kls_regs` keeps the state of each slice (error log, drop count, counters and maintenance responses) in `kls_regs_slice`.
 - The full build runs its top-level tests on the simulator only, because Verilator did not compile it in a usable time. Its line and branch coverage is not measured, but the small build's is, on the same modules.
-- The layout covers twelve units (see Layout), each with ideal neighbours at its ports. No path between units or across the slice has been placed and routed.
-- The sharer pool (`kls_pool_full`, 1,067 cells after synthesis with 16 `fakeregfile_128x64` macros) misses the layout target. At 20% utilization with a 6 um macro halo (`syn/pnr/config.mk`) the router leaves 594 DRC violations, 487 of them on M4 (245 metal spacing, 134 shorts, 130 end-of-line keep-out, 67 end-of-line spacing, 18 cut spacing and cut shorts). Every one lies within 0.2 um of a macro's pin edge, where every M4 track holds a pin. The extraction then refuses the layout (121 faults), so no routed slack exists. The setup slack after global routing is +1505.0 ps at the slow corner. These figures were measured by `make pnr-unit-kls_pool_full PNR_CORES=4` on commit 0d0c4cf, which stops before its equivalence check, so the routed netlist was proved equal to the RTL by `tools/equiv_unit.sh` run by hand, with the macros compared at their pins. The data array with its 256 macros was not run.
+- Every unit is laid out with ideal neighbours at its ports (see Layout). The paths between units and across the slice are placed and routed only at the reduced sizes of `kls_llc_reduced`, and that unit does not pass yet (see the next item).
+- `kls_llc_reduced` (396,337 cells after synthesis) misses the clock in its synthesis on this tree by 142.7 ps (total negative slack -1.42 ns), from S4's register through the S3 decision into `s4_q` (-142.7 ps) and into the data buffer's error reader and slot registers (-100.3 and -67.0 ps), so it is not placed. The same paths meet in the full build, whose synthesis meets the clock. Two earlier attempts on other RTL missed by 26 ps in the same S3 group, and met by 19 ps with the S4 row choice registered, with another form of the error queue and pool credit repairs, which this tree does not hold. That last layout was stopped unfinished, so the modules that join the units (`kls_llc`, `kls_slice`, `kls_core`, `kls_tag_pipe` and the reset synchronizer) have not been laid out.
+- `kls_data_array_full` (11,218 cells and 256 `fakeram7_2048x39` macros) routes with no unrouted net and is proved equal, but misses setup by 10,867 ps at WC and 5,101 ps at BC and hold by 49 and 156 ps, with 32 router violations (shorts on M5 between the pin-edge blockages and supply stripes, before the blockage left the stripes out). The logic between the ports and the macros can only sit in narrow channels between the strips of macros, so its paths cross a core of about 1.4 mm, and the clock tree takes 0.9 to 1.6 ns of latency with up to 0.68 ns of skew, which the input delay of a fifth of the period does not leave. Synthesis also joins the four banks' row registers into one, which drives every bank across the die. A run without timing-driven placement gave -11,059 ps, and one at 50% utilization was stopped at placement with a worse estimate. The array needs a floorplan of its own, bank by bank beside its ports, or register stages near the banks, and neither is built.
+- `kls_data_buf_full` meets every layout figure, but its proof gives no answer within the 900 s budget (exit 2 after 891 s, 19,505 compare points open), with its registers kept and the synthesis stages as hints. In a run without kept registers the checker also named `io_out_poison_o` as a point that may differ, and that was not resolved, so the routed data buffer is not shown equal to its RTL.
 - Only the error queue runs as a synthesized netlist in the simulator (`make gatesim`), and no synthesized netlist has passed a top-level test.
 - The reference of `kls_suspect_full` for the equivalence checker names one x (at `Index`), so that unit is proved with an x of the RTL allowed to take any value. The source of the x was not traced.
-- The equivalence proofs of `make pnr` let the RTL's registers power up in any state that serves and do not pair the registers one to one. They give no clock-crossing or glitch check, and no synthesis stages are given to the checker as hints.
+- The equivalence proofs of `make pnr` let the RTL's registers power up in any state that serves and do not pair the registers one to one, except in the data buffer, whose registers are kept. They give no clock-crossing or glitch check. The synthesis stages given to the checker guide its search and are not taken as proof (`tools/README.rst`).
 - An entry whose tag becomes uncorrectable while a request holds it is rebuilt from a tracker's record. `top_review3_held_fatal` covers a ReadUnique that completes after the upset and `top_review3_held_compack` one that only waits for its CompAck. `top_ecc_held_busy` covers four such ReadUniques that retire while the maintenance tracker waits for a snoop, so their trackers keep the records until it is free. No test reaches a rebuilt entry under a pool pointer, the completion of a WriteBack, IoRead or IoWrite, or a request to the line admitted between the holder and the deletion. Such a request misses on the unreadable entry and allocates the line in a second way, and the deletion then rebuilds the old entry from the holder's record and writes its data to memory after that request's memory read, which follows from the design and is not tested.
 - The formal proofs cover the FIFO, the error queue, the victim choice, the tracker age order, the directory decision and the idle partition's first grant in the small build, and only to a bounded depth the ingress buffer (9 cycles) and the pool credits (10 cycles), as `doc/formal.rst` describes. The writeback buffer, the wake of a sleeping tracker and the tracker's same-line linking have no proof.
 - No upper bound is proved on the wait of a request whose queue was empty for fewer than 16 cycles. In the small build at weights 4:2:1:1 such a request can go 16 cycles without a grant (`wdrr_short_reach`). PDR gave no answer within 600 s for a bound of 40 cycles, and BMC from reset stalls after about 24 cycles.
@@ -227,5 +250,5 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - One cover point of `doc/testplan.rst`, `full_wb_write_queue`, is missed and listed with its reason in `dv/cover/known_misses.txt`, which `make coverage` prints as a known miss without failing. The write queue of the writeback buffer cannot fill: it has one place per buffer entry, and whenever it holds an entry the write-address candidate register of the memory port holds another, so at most 15 of its 16 places are used.
 - The cover point `full_mem_write_queue` is missed since the writeback entries' data moved into the data buffer, and is listed in `dv/cover/known_misses.txt`. `top_full_w_queue` hit it before that change and still passes. The memory port's write queue now holds committed entries that wait for the buffer's W reader, and by reasoning it holds at most 15 of its 16 places, because the reader always keeps an earlier entry while it refuses a request. This was not traced in simulation.
 - The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
-- A `.ci/run` on a clean clone of this tree (commit 97a038d) took about 25 minutes on eight cores with no other job on the machine: `make coverage` 677 s for 51 runs, `make test` 487 s for the 134 tests it ran (with 23 unit testbench runs counted from `make coverage`), and the package install, lint, elaboration, mutants and `make formal` together about 5.5 minutes. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI), to which the tests added since add about 19 minutes of one core's time.
+- A `.ci/run` on a clean clone of commit 97a038d took about 25 minutes on eight cores with no other job on the machine: `make coverage` 677 s for 51 runs, `make test` 487 s for the 134 tests it ran (with 23 unit testbench runs counted from `make coverage`), and the package install, lint, elaboration, mutants and `make formal` together about 5.5 minutes. One on commit 3ddbc59, whose RTL and tests are those of this tree, passed in about 55 minutes on eight cores that also ran layouts and synthesis. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI), to which the tests added since add about 19 minutes of one core's time.
 - `make test` alone, without the runs shared with `make coverage`, took 1,041 s on eight jobs in an earlier CI run, over the ten-minute aim. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. `top_isolation_full_rate` was added after that measurement and took 206 s alone on a loaded machine. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
