@@ -169,11 +169,11 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 | `kls_line_buf_full` | 354,140 | 556,241 | 0 | 560,945 | 0 | 0 | +289.3 ps | +103.9 ps | +1055.2 ps | +35.5 ps | +1833.4 ps | +230.5 ps | +2213.1 ps | +98.9 ps | 3007 s | proved |
 | `kls_llc_reduced` | 396,337 | not placed | 96 | - | - | - | - | - | - | - | - | - | - | - | - | synthesis misses the clock by 142.7 ps |
 | `kls_data_array_full` | 11,218 | 261,102 | 256 | 272,129 | 0 | 32 | -10867.3 ps | -49.3 ps | -5100.7 ps | -156.3 ps | +1354.5 ps | +1058.1 ps | +2047.4 ps | +425.5 ps | 1043 s | proved |
-| `kls_regs_full` | 91,752 | 125,213 | 0 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 549 s | proved, x as don't care |
-| `kls_tracker_full` | 84,878 | 119,050 | 0 | 122,490 | 0 | 0 | +694.5 ps | +85.9 ps | +1301.9 ps | +39.9 ps | +985.9 ps | +167.5 ps | +1809.0 ps | +76.9 ps | 391 s | proved, x as don't care |
+| `kls_regs_full` | 91,752 | 125,213 | 0 | 132,836 | 0 | 0 | +994.2 ps | +63.7 ps | +1773.1 ps | +28.9 ps | +1333.7 ps | +204.5 ps | +1920.0 ps | +101.4 ps | 2946 s | proved, x as don't care |
+| `kls_tracker_full` | 84,878 | 119,050 | 0 | 122,490 | 0 | 0 | +694.5 ps | +85.9 ps | +1301.9 ps | +39.9 ps | +985.9 ps | +167.5 ps | +1809.0 ps | +76.9 ps | 2219 s | proved, x as don't care |
 | `kls_data_buf_full` | 69,445 | 150,099 | 20 | 157,458 | 0 | 0 | +835.5 ps | +78.2 ps | +1381.7 ps | +29.1 ps | +1614.9 ps | +192.8 ps | +2091.3 ps | +97.3 ps | 497 s | exit 2 |
 | `kls_tag_arrays_full` | 14,687 | 66,785 | 168 | 89,451 | 0 | 0 | +137.3 ps | +32.3 ps | +1388.6 ps | +55.5 ps | none | none | none | none | 477 s | proved |
-| `kls_tag_decide_full` | 13,212 | 23,798 | 0 | 28,156 | 0 | 0 | +89.0 ps | +46.6 ps | +973.2 ps | +43.1 ps | +1643.4 ps | +218.2 ps | +2108.7 ps | +109.0 ps | 656 s | proved |
+| `kls_tag_decide_full` | 13,212 | 23,798 | 0 | 28,156 | 0 | 0 | +89.0 ps | +46.6 ps | +973.2 ps | +43.1 ps | +1643.4 ps | +218.2 ps | +2108.7 ps | +109.0 ps | 178 s | proved |
 | `kls_ingress_full` | 35,526 | 43,187 | 0 | 46,368 | 0 | 0 | +1106.8 ps | +46.6 ps | +1740.4 ps | +36.5 ps | +1997.9 ps | +82.4 ps | +2281.9 ps | +53.8 ps | 213 s | proved |
 | `kls_mem_port_full` | 30,463 | 44,773 | 0 | 46,690 | 0 | 0 | +1031.5 ps | +52.7 ps | +1467.3 ps | +27.9 ps | +2290.8 ps | +76.1 ps | +2419.6 ps | +52.9 ps | 532 s | proved, x as don't care |
 | `kls_directory_full` | 12,625 | 22,756 | 0 | 24,238 | 0 | 0 | +1392.1 ps | +72.0 ps | +1646.0 ps | +33.1 ps | +2282.9 ps | +102.2 ps | +2409.4 ps | +57.5 ps | 90 s | proved, x as don't care |
@@ -200,7 +200,7 @@ The settings that differ between units are in `syn/pnr/config.mk` and the Makefi
 - After the clock tree, hold is repaired once more with a cap of 60% of the cells as buffers (`syn/pnr/hold_repair.tcl`), for units whose registers take wide ports with no logic in between. The data buffer passes a cap of its own (100%) to every repair of the clock tree and global routing steps (`syn/pnr/hold_buffers.tcl`), and bounds the skew of its clock tree to 50 ps (`UNIT_CLOCK_SKEW_<unit>`).
 - The data buffer's synthesis keeps every register of the source (`UNIT_KEEP_REGISTERS_<unit>`), so that the proof pairs them by name.
 
-Each row comes from `make pnr` or `make pnr-unit-<unit>` with `PNR_CORES=2`, on a commit whose sources and settings for that unit are those of this tree (the later changes to the config and the Makefile do nothing in that unit), on a machine that ran other layouts and CI at a load average of about 15 to 25 on eight cores. The flow times are wall times of the place-and-route flow alone on that load. The rows of `kls_tag_decide_full`, `kls_mem_port_full`, `kls_partition_full`, `kls_err_queue_full`, `kls_pool_credit_full`, `kls_maint_full`, `kls_io_wdata_full` and `kls_pool_port_full` come from one `make pnr` of those units on commit 7c1f8fd, which passed. `kls_llc_reduced` was run on commit 0fb3205 and stopped at synthesis. `kls_data_buf_full` was run on commit bace3eb, `kls_tag_arrays_full` on 558ce00, `kls_data_array_full` on 26cbf75, `kls_line_buf_full` on f53ef12, before the second hold repair after the clock tree entered the config, and `kls_io_rsp_full` on 10425f6. The other eleven rows come from one `make pnr` of the then 17 units on commit aaec19b, which passed. The DRC count of `kls_data_array_full` holds 32 violations that the router reported apart from its own count, which `syn/pnr/report.py` now adds. No plain `make pnr` of all 25 units has been run on this tree. The cells after layout leave out fill and tap cells, and the cells after synthesis come from each unit's synthesis log.
+Each row comes from `make pnr` or `make pnr-unit-<unit>` with `PNR_CORES=2`, on a commit whose sources for that unit are those of this tree, on a machine that ran other layouts and CI at a load average of about 15 to 25 on eight cores, so the flow times are wall times on that load. The rows of `kls_regs_full`, `kls_tracker_full` and `kls_tag_decide_full` come from a `make pnr` of 22 units on commit 0fb3205, which laid out only these before the disk filled and stopped the rest, and `kls_llc_reduced` stopped at its synthesis in the same run. The rows of `kls_mem_port_full`, `kls_partition_full`, `kls_err_queue_full`, `kls_pool_credit_full`, `kls_pool_port_full`, `kls_maint_full` and `kls_io_wdata_full` come from one `make pnr` of those units on commit 7c1f8fd, which passed. `kls_data_buf_full` was run on commit bace3eb, `kls_tag_arrays_full` on 558ce00 and `kls_io_rsp_full` on 10425f6, with the settings of this tree. The other nine rows come from one `make pnr` of the then 17 units on commit aaec19b, which passed. Since then the config has changed only for units with macros or with settings of their own, so it is the same for these nine. `kls_line_buf_full` and `kls_data_array_full` were run on commits f53ef12 and 26cbf75, before later changes to the config. A run of the line buffer with this tree's settings (commit 8372d7b) gave the same slacks and counts, but its proof stopped when the disk filled. The data array has not been run with the pin-edge hook that leaves the supply stripes out, and its 32 DRC violations are the ones that `syn/pnr/report.py` now adds from the router's separate report. No plain `make pnr` of all 25 units has run to its end on this tree. The cells after layout leave out fill and tap cells, and the cells after synthesis come from each unit's synthesis log.
 
 ### Gate-level simulation from X
 
