@@ -183,7 +183,7 @@ The clock is 320 MHz (3,125 ps). Every input has a maximum delay of a fifth of t
 | `kls_suspect_full` | 3,753 | 4,089 | 0 | 4,298 | 0 | 0 | +1035.2 ps | +33.7 ps | +1605.9 ps | +33.9 ps | +2388.1 ps | +33.7 ps | +2453.5 ps | +39.2 ps | 56 s | proved, x as don't care |
 | `kls_pool_credit_full` | 3,996 | 4,953 | 0 | 5,735 | 0 | 0 | +1430.1 ps | +38.8 ps | +1712.9 ps | +35.9 ps | +2278.1 ps | +71.1 ps | +2404.0 ps | +57.6 ps | 229 s | proved |
 | `kls_pool_port_full` | 2,199 | 4,210 | 16 | 7,120 | 0 | 0 | +1060.0 ps | +61.9 ps | +1484.2 ps | +19.2 ps | +2175.0 ps | +148.8 ps | +2346.7 ps | +95.8 ps | 285 s | proved |
-| `kls_io_rsp_full` | 1,711 | 3,763 | 0 | 5,335 | 0 | 0 | +1285.7 ps | +33.7 ps | +1681.2 ps | +41.5 ps | +2404.2 ps | +33.7 ps | +2454.8 ps | +41.5 ps | 61 s | proved |
+| `kls_io_rsp_full` | 1,813 | 3,861 | 0 | 5,431 | 0 | 0 | +1424.4 ps | +40.2 ps | +1692.1 ps | +45.3 ps | +2415.6 ps | +40.2 ps | +2461.1 ps | +47.2 ps | 48 s | proved |
 | `kls_wb_bound_full` | 1,528 | 1,616 | 0 | 1,928 | 0 | 0 | +1733.5 ps | +36.1 ps | +2141.3 ps | +41.6 ps | +2435.3 ps | +74.6 ps | +2473.9 ps | +61.4 ps | 44 s | proved |
 | `kls_tag_hazard_full` | 274 | 499 | 0 | 707 | 0 | 0 | +1105.2 ps | +114.8 ps | +1506.5 ps | +76.9 ps | none | none | none | none | 38 s | proved |
 | `kls_delete_full` | 527 | 728 | 0 | 830 | 0 | 0 | +2011.4 ps | +25.6 ps | +2272.7 ps | +36.8 ps | +2408.9 ps | +40.2 ps | +2458.5 ps | +50.7 ps | 45 s | proved, x as don't care |
@@ -200,11 +200,11 @@ The settings that differ between units are in `syn/pnr/config.mk` and the Makefi
 - After the clock tree, hold is repaired once more with a cap of 60% of the cells as buffers (`syn/pnr/hold_repair.tcl`), for units whose registers take wide ports with no logic in between. The data buffer passes a cap of its own (100%) to every repair of the clock tree and global routing steps (`syn/pnr/hold_buffers.tcl`), and bounds the skew of its clock tree to 50 ps (`UNIT_CLOCK_SKEW_<unit>`).
 - The data buffer's synthesis keeps every register of the source (`UNIT_KEEP_REGISTERS_<unit>`), so that the proof pairs them by name.
 
-Each row comes from `make pnr` or `make pnr-unit-<unit>` with `PNR_CORES=2`, on a commit whose sources for that unit are those of this tree, on a machine that ran other layouts and CI at a load average of about 15 to 25 on eight cores, so the flow times are wall times on that load. The rows of `kls_regs_full`, `kls_tracker_full` and `kls_tag_decide_full` come from a `make pnr` of 22 units on commit 0fb3205, which laid out only these before the disk filled and stopped the rest, and `kls_llc_reduced` stopped at its synthesis in the same run. The rows of `kls_mem_port_full`, `kls_partition_full`, `kls_err_queue_full`, `kls_pool_credit_full`, `kls_pool_port_full`, `kls_maint_full` and `kls_io_wdata_full` come from one `make pnr` of those units on commit 7c1f8fd, which passed. `kls_data_buf_full` was run on commit bace3eb, `kls_tag_arrays_full` on 558ce00 and `kls_io_rsp_full` on 10425f6, with the settings of this tree. The other nine rows come from one `make pnr` of the then 17 units on commit aaec19b, which passed. Since then the config has changed only for units with macros or with settings of their own, so it is the same for these nine. `kls_line_buf_full` and `kls_data_array_full` were run on commits f53ef12 and 26cbf75, before later changes to the config. A run of the line buffer with this tree's settings (commit 8372d7b) gave the same slacks and counts, but its proof stopped when the disk filled. The data array has not been run with the pin-edge hook that leaves the supply stripes out, and its 32 DRC violations are the ones that `syn/pnr/report.py` now adds from the router's separate report. No plain `make pnr` of all 25 units has run to its end on this tree. The cells after layout leave out fill and tap cells, and the cells after synthesis come from each unit's synthesis log.
+Each row comes from `make pnr` or `make pnr-unit-<unit>` with `PNR_CORES=2`, on a commit whose sources for that unit are those of this tree, on a machine that ran other layouts and CI at a load average of about 15 to 25 on eight cores, so the flow times are wall times on that load. The rows of `kls_regs_full`, `kls_tracker_full` and `kls_tag_decide_full` come from a `make pnr` of 22 units on commit 0fb3205, which laid out only these before the disk filled and stopped the rest, and `kls_llc_reduced` stopped at its synthesis in the same run. The rows of `kls_mem_port_full`, `kls_partition_full`, `kls_err_queue_full`, `kls_pool_credit_full`, `kls_pool_port_full`, `kls_maint_full` and `kls_io_wdata_full` come from one `make pnr` of those units on commit 7c1f8fd, which passed. `kls_data_buf_full` was run on commit bace3eb and `kls_tag_arrays_full` on 558ce00, with the settings of this tree. `kls_io_rsp_full` was run alone with `make pnr-unit-kls_io_rsp_full` on commit d194d40, on a machine that ran only `make gatesim` beside it. The other nine rows come from one `make pnr` of the then 17 units on commit aaec19b, which passed. Since then the config has changed only for units with macros or with settings of their own, so it is the same for these nine. Their DRC column was read before `syn/pnr/report.py` added the violations that the router reports apart from its own count, and those logs no longer exist. `kls_line_buf_full` and `kls_data_array_full` were run on commits f53ef12 and 26cbf75, before later changes to the config. A run of the line buffer with this tree's settings (commit 8372d7b) gave the same slacks and counts, but its proof stopped when the disk filled. The data array has not been run with the pin-edge hook that leaves the supply stripes out, and its 32 DRC violations are the ones that `syn/pnr/report.py` now adds from the router's separate report. No plain `make pnr` of all 25 units has run to its end on this tree. The cells after layout leave out fill and tap cells, and the cells after synthesis come from each unit's synthesis log.
 
 ### Gate-level simulation from X
 
-`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` takes its source count and report width from `kls_pkg`. It holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 12 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run on commit 49ed5de passed, with 478 cycles checked and 21 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. A copy of the testbench that never asserts reset, run by hand on the netlist of an earlier run of the same sources (commit d2e86d7), finds `valid_o` or `dropped_o` unknown on all 478 cycles.
+`make gatesim` synthesizes the error queue (`kls_err_queue_full`) as for its layout and runs the netlist in the simulator with the platform's cell models. Every register starts unknown. The testbench `dv/gate/kls_err_queue_gate_tb.sv` takes its source count and report width from `kls_pkg`. It holds reset for 10 cycles with idle inputs, and checks after every rising edge from the release onward that `valid_o` and `dropped_o` are known. It waits 400 idle cycles, then offers one report from each of the 12 sources in turn and three cycles of several reports. Each report that leaves must be known and one of the oldest cycle's reports, every report must leave, and `dropped_o` must stay 0. The run on commit d194d40 passed, with 478 cycles checked and 21 reports. The report data `report_o` is unknown while `valid_o` is low until a slot has been written (409 of the idle cycles), because the slots have no reset. A copy of the testbench that never asserts reset, run by hand on the netlist of that run, finds `valid_o` or `dropped_o` unknown on all 478 cycles.
 
 ## Known issues
 
@@ -229,7 +229,7 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The reference model takes every EvCommit with `line_valid` clear that no request explains as a removal, and checks only that no request still uses the line, that its holders were invalidated and the data. It does not check that a background eviction takes a line of a partition at its maximum, outside its mask, in the lowest way that no request uses. It does not compare `line_part` of an invalidating EvCommit with the line's partition either. The background-eviction tests check the evicted way among the partition's own lines outside its mask. `top_background_evict_stash`, `top_background_evict_stash_at_max` and `top_background_evict_refill` check that no line of partition 1 is invalidated without a request of partition 1, and `top_background_evict_below_max` that an eviction that waited takes no line once its partition is below its maximum.
 - The unit testbench of the data buffer checks `slot_busy_o`, the ready bits and `line_avail_o` in every cycle against a model in which a transferred write can reach its bank in the next cycle at the earliest. The behaviour paragraph of the unit does not state that latency, so a buffer that is one cycle slower everywhere would be reported although it meets the paragraph.
 - The unit testbench of the data buffer flips code words through the macro models of the `fakeregfile_64x64` mapping of each bank, and both it and the top-level hooks take a bank word as four 72-bit code words from bit 0 with the poison bit above them. Another mapping or layout stops the testbench from compiling or flips the wrong bits.
-- `top_dbuf_inject` fails (a listed known issue). The trackers' slots are not connected to the data buffer, so the miss-line and I/O read cases flip slots that were never written and stop there. The W cases flip a word in every writeback slot, and those that no line has reached hold no code word, so they stop as well. With the flip limited to slots that hold a code word, both W cases passed on this tree (corrected and poisoned victim in memory, `ErrBufCorrected` and `ErrBufPoisoned` logged), but the test itself was not changed. Its hooks find the banks under the slice's `u_data_buf` and assume the poison bit above the four code words of a bank word.
+- `top_dbuf_inject` fails (a listed known issue). The trackers' slots are not connected to the data buffer, so the miss-line and I/O read cases flip slots that were never written and stop there. The W cases flip a word in every writeback slot, and those that no line has reached hold no code word, so they stop as well. With the flip limited to slots that hold a code word, both W cases passed in a run by hand before commit 0007448 (corrected and poisoned victim in memory, `ErrBufCorrected` and `ErrBufPoisoned` logged), but the test itself was not changed. The writeback path has changed since, and that run was not repeated on this tree. Its hooks find the banks under the slice's `u_data_buf` and assume the poison bit above the four code words of a bank word.
 - In `top_dbuf_forward` the read of a line in a writeback entry looks the line up only after the miss that evicted it has retired, about 117 cycles after the read's acceptance, because that miss's tracker holds the line as its victim. The test finds that boundary by bisection and then alternates the two delays one cycle apart, so the last W beat meets the read's lookup only in the cycles around it.
 - The trackers' line buffers and the response buffer are flops although each holds more than 4,096 bits, because they need several write sources or read ports that no platform macro offers.
 - The slice keeps only the writeback entries' data in the data buffer `kls_data_buf` (architecture, Data buffer). The trackers' slots are not connected, so the trackers' lines stay in the flops of `kls_line_buf` (about 49,000 flops per slice with 48-to-1 line muxes), the buffer's core data and I/O readers are unused, copies from a tracker into a writeback entry are made by the commit unit and not by a pipeline pass, and only one corrected hit line waits for its write-back at a time. A read that forwards from a writeback entry reads the entry at S2 and corrects the line at S3 into a register, as planned. The new copy and victim paths were run with the top-level suite on the small build, and the full build was not synthesized with the buffer.
@@ -251,4 +251,4 @@ Each line is a missing feature, a failing test kept in the suite, a missed targe
 - The cover point `full_mem_write_queue` is missed since the writeback entries' data moved into the data buffer, and is listed in `dv/cover/known_misses.txt`. `top_full_w_queue` hit it before that change and still passes. The memory port's write queue now holds committed entries that wait for the buffer's W reader, and by reasoning it holds at most 15 of its 16 places, because the reader always keeps an earlier entry while it refuses a request. This was not traced in simulation.
 - The 64-entry ingress buffer cannot fill under the reset values of the partition registers (two reserved entries per partition, 56 shared). A partition takes a shared entry only while it holds fewer shared entries than remain free, so four partitions can take at most 53 of the 56 shared entries, or 54 when a core and an I/O request of one partition arrive in the same cycle. `top_full_ingress` fills the buffer with every entry reserved.
 - A `.ci/run` on a clean clone of commit 97a038d took about 25 minutes on eight cores with no other job on the machine: `make coverage` 677 s for 51 runs, `make test` 487 s for the 134 tests it ran (with 23 unit testbench runs counted from `make coverage`), and the package install, lint, elaboration, mutants and `make formal` together about 5.5 minutes. One on commit 3ddbc59, whose RTL and tests are those of this tree, passed in about 55 minutes on eight cores that also ran layouts and synthesis. The two-hour limit on a two-core machine is not measured. It rests on an estimate of 70 to 105 minutes from run times recorded on a loaded machine (`doc/testplan.rst`, Run time in CI), to which the tests added since add about 19 minutes of one core's time.
-- `make test` alone, without the runs shared with `make coverage`, took 1,041 s on eight jobs in an earlier CI run, over the ten-minute aim. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded on this tree on a loaded machine, started longest first on eight jobs, add up to 867 s of wall time. `top_isolation_full_rate` was added after that measurement and took 206 s alone on a loaded machine. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
+- `make test` alone, without the runs shared with `make coverage`, took 1,041 s on eight jobs in an earlier CI run, over the ten-minute aim. The slowest tests are now `top_targets`, `core_tb_verilator`, `mem_data_buf_verilator`, `top_review`, `top_isolation` and the random tests, and the run times recorded before commit 742521e on a loaded machine, started longest first on eight jobs, added up to 867 s of wall time. They were not measured again on this tree. `top_isolation_full_rate` was added after that measurement and took 206 s alone on a loaded machine. The random tests keep their lengths, because their coverage was not measured at shorter lengths. The unit testbenches `tb_maint` and `tb_maint_queue` repeat about 45 lines of setup.
